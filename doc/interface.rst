@@ -524,6 +524,7 @@ WRDATA_LAT    3 to 31      write data follows its WR by exactly this many cycles
 RD_LAT_MAX    8 to 63      at least ``rd_lat[c]`` of every channel
 ALERT_WINDOW  12 to 32     at least ``L_CA``, ``WRDATA_LAT + 1 + L_CRC`` and, whatever
                            the PHY, ``WRDATA_LAT + 1``
+CA_WINDOW     2 to 32      at least ``L_CA`` and at most ALERT_WINDOW
 RETRY_LIMIT   2 to 15      retries in a row before a stuck alert kills its channel
 ============= ============ ============================================================
 
@@ -772,15 +773,19 @@ second channel   ``ERR_ALERT``       lowest channel over threshold left in servi
 mark taken       ``ERR_MARK``        group, channel and device, rank in ``LOG_ADDR``
 alert retry      ``ERR_ALERT``       lowest alerting channel
 orphan data      ``ERR_ORPHAN_DATA`` group and lowest channel
+rebuild end      ``ERR_REBUILD``     rebuilt channel, DEV 0 when completed and 1 when
+                                     stopped
 ================ =================== =================================================
 
-Line entries carry the line's DRAM address in ``LOG_ADDR``. SOURCE is 0 for a
-host read and 1 for every maintenance read.
+Line entries carry the line's DRAM address in ``LOG_ADDR``. SOURCE names the
+reader of the line: 0 for a host read, 1 for a patrol scrub, 2 for a demand
+scrub and 3 for a rebuild walk step.
 
 The log is a 32-entry FIFO read through ``LOG_ADDR`` and ``LOG_INFO`` and
 popped with ``LOG_POP``. It takes at most two entries per cycle, from the
 sources in this order: group 0 decode, group 1 decode, kills, second
-channels, marks, alert retry, orphans of group 0, orphans of group 1. A
+channels, marks, alert retry, orphans of group 0, orphans of group 1, rebuild
+end. A
 source that stands for several events in one cycle (two kills, say) writes
 one entry for the first. Orphan bursts of one group in one cycle count as a
 single event. Every event without an entry, because the log is full, because
@@ -822,6 +827,7 @@ ALERT        every alert retry
 ORPHAN       every orphan burst
 MARK         a mark taken by a device bucket
 SECOND_CHAN  a channel bucket at threshold while another channel is KILLED
+REBUILD      the end of a rebuild, completed or stopped
 ============ ==============================================================
 
 Channel states and rebuild

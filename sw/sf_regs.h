@@ -904,6 +904,14 @@
 #define SF_PHY_LAT_RETRY_LIMIT_MASK              0x0F000000u
 #define SF_PHY_LAT_RETRY_LIMIT_RESET             0x4u
 
+/* PHY_CA: CA-parity alert window (RW) */
+#define SF_PHY_CA_OFFSET                         0x0504u
+#define SF_PHY_CA_RESET                          0x0000000Cu
+#define SF_PHY_CA_CA_WINDOW_SHIFT                0u
+#define SF_PHY_CA_CA_WINDOW_WIDTH                6u
+#define SF_PHY_CA_CA_WINDOW_MASK                 0x0000003Fu
+#define SF_PHY_CA_CA_WINDOW_RESET                0xCu
+
 /* RAS_DEV: Device leaky bucket (RW) */
 #define SF_RAS_DEV_OFFSET                        0x0600u
 #define SF_RAS_DEV_RESET                         0x10000010u
@@ -1090,6 +1098,26 @@
 #define SF_CHAN_CMD_STATE_MASK                   0x00000030u
 #define SF_CHAN_CMD_STATE_RESET                  0x0u
 
+/* PATROL_CMD: Patrol pass (WO) */
+#define SF_PATROL_CMD_OFFSET                     0x1008u
+#define SF_PATROL_CMD_RESET                      0x00000000u
+#define SF_PATROL_CMD_START_SHIFT                0u
+#define SF_PATROL_CMD_START_WIDTH                1u
+#define SF_PATROL_CMD_START_MASK                 0x00000001u
+#define SF_PATROL_CMD_START_RESET                0x0u
+
+/* PATROL_STATUS: Patrol pass status (RO) */
+#define SF_PATROL_STATUS_OFFSET                  0x100Cu
+#define SF_PATROL_STATUS_RESET                   0x00000000u
+#define SF_PATROL_STATUS_BUSY_SHIFT              0u
+#define SF_PATROL_STATUS_BUSY_WIDTH              1u
+#define SF_PATROL_STATUS_BUSY_MASK               0x00000001u
+#define SF_PATROL_STATUS_BUSY_RESET              0x0u
+#define SF_PATROL_STATUS_DONE_SHIFT              1u
+#define SF_PATROL_STATUS_DONE_WIDTH              1u
+#define SF_PATROL_STATUS_DONE_MASK               0x00000002u
+#define SF_PATROL_STATUS_DONE_RESET              0x0u
+
 /* IRQ_STATUS: Interrupt causes (W1C) */
 #define SF_IRQ_STATUS_OFFSET                     0x1010u
 #define SF_IRQ_STATUS_RESET                      0x00000000u
@@ -1129,13 +1157,17 @@
 #define SF_IRQ_STATUS_SECOND_CHAN_WIDTH          1u
 #define SF_IRQ_STATUS_SECOND_CHAN_MASK           0x00000100u
 #define SF_IRQ_STATUS_SECOND_CHAN_RESET          0x0u
+#define SF_IRQ_STATUS_REBUILD_SHIFT              9u
+#define SF_IRQ_STATUS_REBUILD_WIDTH              1u
+#define SF_IRQ_STATUS_REBUILD_MASK               0x00000200u
+#define SF_IRQ_STATUS_REBUILD_RESET              0x0u
 
 /* IRQ_ENABLE: Interrupt enables (RW) */
 #define SF_IRQ_ENABLE_OFFSET                     0x1014u
 #define SF_IRQ_ENABLE_RESET                      0x00000000u
 #define SF_IRQ_ENABLE_MASK_SHIFT                 0u
-#define SF_IRQ_ENABLE_MASK_WIDTH                 9u
-#define SF_IRQ_ENABLE_MASK_MASK                  0x000001FFu
+#define SF_IRQ_ENABLE_MASK_WIDTH                 10u
+#define SF_IRQ_ENABLE_MASK_MASK                  0x000003FFu
 #define SF_IRQ_ENABLE_MASK_RESET                 0x0u
 
 /* LOG_STATUS: Error log (RO) */
@@ -1305,6 +1337,46 @@
 #define SF_ORPHAN_COUNT_WIDTH                    32u
 #define SF_ORPHAN_COUNT_MASK                     0xFFFFFFFFu
 #define SF_ORPHAN_COUNT_RESET                    0x0u
+
+/* PATROL_STEPS: Patrol steps completed (RO) */
+#define SF_PATROL_STEPS_OFFSET                   0x1090u
+#define SF_PATROL_STEPS_RESET                    0x00000000u
+#define SF_PATROL_STEPS_COUNT_SHIFT              0u
+#define SF_PATROL_STEPS_COUNT_WIDTH              32u
+#define SF_PATROL_STEPS_COUNT_MASK               0xFFFFFFFFu
+#define SF_PATROL_STEPS_COUNT_RESET              0x0u
+
+/* PATROL_MISMATCH: Lines of the current or last full pass whose parity check failed (RO) */
+#define SF_PATROL_MISMATCH_OFFSET                0x1094u
+#define SF_PATROL_MISMATCH_RESET                 0x00000000u
+#define SF_PATROL_MISMATCH_COUNT_SHIFT           0u
+#define SF_PATROL_MISMATCH_COUNT_WIDTH           32u
+#define SF_PATROL_MISMATCH_COUNT_MASK            0xFFFFFFFFu
+#define SF_PATROL_MISMATCH_COUNT_RESET           0x0u
+
+/* DEMAND_QUEUED: Demand scrubs queued (RO) */
+#define SF_DEMAND_QUEUED_OFFSET                  0x1098u
+#define SF_DEMAND_QUEUED_RESET                   0x00000000u
+#define SF_DEMAND_QUEUED_COUNT_SHIFT             0u
+#define SF_DEMAND_QUEUED_COUNT_WIDTH             32u
+#define SF_DEMAND_QUEUED_COUNT_MASK              0xFFFFFFFFu
+#define SF_DEMAND_QUEUED_COUNT_RESET             0x0u
+
+/* DEMAND_DROPPED: Demand scrubs dropped by the recent-line filter or the cap (RO) */
+#define SF_DEMAND_DROPPED_OFFSET                 0x109Cu
+#define SF_DEMAND_DROPPED_RESET                  0x00000000u
+#define SF_DEMAND_DROPPED_COUNT_SHIFT            0u
+#define SF_DEMAND_DROPPED_COUNT_WIDTH            32u
+#define SF_DEMAND_DROPPED_COUNT_MASK             0xFFFFFFFFu
+#define SF_DEMAND_DROPPED_COUNT_RESET            0x0u
+
+/* SCRUB_WRITES: Scrub write-backs that retired (RO) */
+#define SF_SCRUB_WRITES_OFFSET                   0x10A0u
+#define SF_SCRUB_WRITES_RESET                    0x00000000u
+#define SF_SCRUB_WRITES_COUNT_SHIFT              0u
+#define SF_SCRUB_WRITES_COUNT_WIDTH              32u
+#define SF_SCRUB_WRITES_COUNT_MASK               0xFFFFFFFFu
+#define SF_SCRUB_WRITES_COUNT_RESET              0x0u
 
 /* MARK: Marks of (group g, rank r, channel c) at index g*20 + r*5 + c (RW) */
 #define SF_MARK_BASE                             0x1100u

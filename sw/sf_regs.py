@@ -144,6 +144,9 @@ REGISTERS = [
         ("ALERT_WINDOW", 16, 6, 24, "command to the last possible alert"),
         ("RETRY_LIMIT", 24, 4, 4, "retries in a row before a channel with a stuck alert is killed"),
     ]),
+    ("PHY_CA", 0x504, "RW", "CA-parity alert window", [
+        ("CA_WINDOW", 0, 6, 12, "command other than WR to its retirement, at least the longest CA-parity alert latency"),
+    ]),
     ("RAS_DEV", 0x600, "RW", "Device leaky bucket", [
         ("THRESHOLD", 0, 16, 16, "count that takes a mark"),
         ("LEAK", 16, 16, 4096, "cycles per leak of one count"),
@@ -193,6 +196,13 @@ RAS_REGISTERS = [
         ("CHAN", 0, 3, 0, "channel"),
         ("STATE", 4, 2, 0, "new state"),
     ]),
+    ("PATROL_CMD", 0x008, "WO", "Patrol pass", [
+        ("START", 0, 1, 0, "write 1 to run one full patrol pass of both groups from their first line"),
+    ]),
+    ("PATROL_STATUS", 0x00C, "RO", "Patrol pass status", [
+        ("BUSY", 0, 1, 0, "a full pass started by PATROL_CMD is running"),
+        ("DONE", 1, 1, 0, "the last full pass has visited every populated line of both groups"),
+    ]),
     ("IRQ_STATUS", 0x010, "W1C", "Interrupt causes", [
         ("UE", 0, 1, 0, "uncorrectable line"),
         ("CE", 1, 1, 0, "corrected line"),
@@ -203,9 +213,10 @@ RAS_REGISTERS = [
         ("ORPHAN", 6, 1, 0, "read data with no expected read"),
         ("MARK", 7, 1, 0, "a mark was set by a bucket"),
         ("SECOND_CHAN", 8, 1, 0, "a second channel crossed its threshold while one is killed"),
+        ("REBUILD", 9, 1, 0, "a rebuild ended, completed or stopped"),
     ]),
     ("IRQ_ENABLE", 0x014, "RW", "Interrupt enables", [
-        ("MASK", 0, 9, 0, "one bit per IRQ_STATUS cause"),
+        ("MASK", 0, 10, 0, "one bit per IRQ_STATUS cause"),
     ]),
     ("LOG_STATUS", 0x020, "RO", "Error log", [
         ("COUNT", 0, 6, 0, "entries held"),
@@ -230,6 +241,11 @@ RAS_REGISTERS = [
     ("LINE_UE", 0x084, "RO", "Lines returned uncorrectable", [("COUNT", 0, 32, 0, "saturating")]),
     ("MISMATCH", 0x088, "RO", "Parity mismatches with no channel to blame", [("COUNT", 0, 32, 0, "saturating")]),
     ("ORPHAN", 0x08C, "RO", "Read bursts with no expected read", [("COUNT", 0, 32, 0, "saturating")]),
+    ("PATROL_STEPS", 0x090, "RO", "Patrol steps completed", [("COUNT", 0, 32, 0, "saturating")]),
+    ("PATROL_MISMATCH", 0x094, "RO", "Lines of the current or last full pass whose parity check failed", [("COUNT", 0, 32, 0, "saturating, cleared by PATROL_CMD.START")]),
+    ("DEMAND_QUEUED", 0x098, "RO", "Demand scrubs queued", [("COUNT", 0, 32, 0, "saturating")]),
+    ("DEMAND_DROPPED", 0x09C, "RO", "Demand scrubs dropped by the recent-line filter or the cap", [("COUNT", 0, 32, 0, "saturating")]),
+    ("SCRUB_WRITES", 0x0A0, "RO", "Scrub write-backs that retired", [("COUNT", 0, 32, 0, "saturating")]),
 ]
 
 # Arrays in the RAS window: marks and per-device counts

@@ -63,7 +63,7 @@ module sf_csr_regs
   localparam int unsigned CtrlRebuildStart = 3;
 
   // Plain RW registers
-  localparam int unsigned NumRw = 32;
+  localparam int unsigned NumRw = 33;
   localparam int unsigned RegPop = 0;
   localparam int unsigned RegMapSel = 1;
   localparam int unsigned RegBgXor = 10;
@@ -85,6 +85,7 @@ module sf_csr_regs
   localparam int unsigned RegRasPatrol = 29;
   localparam int unsigned RegRebuild = 30;
   localparam int unsigned RegInitLen = 31;
+  localparam int unsigned RegPhyCa = 32;
 
   localparam logic [9:0] RwWord[NumRw] = '{
       10'h004,
@@ -118,7 +119,8 @@ module sf_csr_regs
       10'h182,
       10'h183,
       10'h1c0,
-      10'h1c1
+      10'h1c1,
+      10'h141
   };
 
   localparam logic [31:0] RwMask[NumRw] = '{
@@ -153,7 +155,8 @@ module sf_csr_regs
       32'h0000_ff0f,
       32'h0000_ffff,
       32'h0000_7f07,
-      32'h0000_01ff
+      32'h0000_01ff,
+      32'h0000_003f
   };
 
   localparam logic [31:0] RwReset[NumRw] = '{
@@ -188,7 +191,8 @@ module sf_csr_regs
       32'h0000_1000,
       32'h0000_1000,
       32'h0000_2000,
-      32'h0000_0000
+      32'h0000_0000,
+      32'h0000_000c
   };
 
   // Timing sets, in timing_cfg_t field order
@@ -606,6 +610,7 @@ module sf_csr_regs
   assign phy_cfg_o.wrdata_lat         = rw_q[RegPhyLat][4:0];
   assign phy_cfg_o.rd_lat_max         = rw_q[RegPhyLat][13:8];
   assign phy_cfg_o.alert_window       = rw_q[RegPhyLat][21:16];
+  assign phy_cfg_o.ca_window          = rw_q[RegPhyCa][5:0];
   assign phy_cfg_o.retry_limit        = rw_q[RegPhyLat][27:24];
 
   // RAS

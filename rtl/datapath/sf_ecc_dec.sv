@@ -238,6 +238,8 @@ module sf_ecc_dec
     status_d.corr       = corr2_q;
     status_d.suspect    = suspect;
     status_d.marks_used = (mode2_q == DEC_TWO_MARKS);
+    status_d.marks[0]   = '{valid: mode2_q != DEC_LOCATE, dev: pos_a2_q};
+    status_d.marks[1]   = '{valid: mode2_q == DEC_TWO_MARKS, dev: pos_b2_q};
     for (int unsigned w = 0; w < NumCodewords; w++) begin
       status_d.corr_dev[w] = NoDevice;
       if (corr2_q[w]) begin

@@ -20,7 +20,7 @@ package sf_ecc_pkg;
 
   // Cross-check result of one stripe, turned into its decode event a stage later
   typedef struct packed {
-    logic                                    maint;
+    read_src_e                               source;
     dram_addr_t                              addr;
     logic [NumChannels-1:0]                  killed;
     logic [NumChannels-1:0]                  missing;

@@ -109,7 +109,7 @@ module sf_raim_check
 
   // Flags for the decode event
   always_comb begin
-    flags_o.maint     = meta_i.tag.maint;
+    flags_o.source    = read_source(meta_i.tag.maint, meta_i.tag.kind);
     flags_o.addr      = meta_i.addr;
     flags_o.killed    = killed;
     flags_o.missing   = meta_i.missing_mask;

@@ -8,7 +8,7 @@ module sf_raim_event
 );
 
   always_comb begin
-    event_o.maint    = flags_i.maint;
+    event_o.source   = flags_i.source;
     event_o.addr     = flags_i.addr;
     event_o.mismatch = flags_i.mismatch;
     event_o.unblamed = flags_i.mismatch && !flags_i.blame;

@@ -203,6 +203,7 @@ module sf_issue
       exp_valid_d       = 1'b1;
       exp_d.mrr         = (col_cmd_i.op == COL_MRR);
       exp_d.tag.maint   = col_cmd_i.maint;
+      exp_d.tag.kind    = col_cmd_i.kind;
       exp_d.tag.slot    = col_cmd_i.slot;
       exp_d.addr        = col_cmd_i.addr;
       exp_d.expect_mask = service_mask;

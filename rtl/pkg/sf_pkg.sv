@@ -178,9 +178,10 @@ package sf_pkg;
     logic        mismatch;
   } mnt_done_t;
 
-  // Destination of read data: host return slot or maintenance data slot
+  // Destination of read data: host return slot or maintenance data slot, with the step kind
   typedef struct packed {
     logic                 maint;
+    mnt_kind_e            kind;
     logic [SlotWidth-1:0] slot;
   } rd_tag_t;
 
@@ -197,6 +198,7 @@ package sf_pkg;
     logic                 ap;
     dram_addr_t           addr;
     logic                 maint;
+    mnt_kind_e            kind;
     logic [SlotWidth-1:0] slot;
     entry_id_t            entry;
   } sched_col_t;
@@ -251,6 +253,7 @@ package sf_pkg;
     logic [NumCodewords-1:0][3:0]   corr_dev;
     logic                           suspect;
     logic                           marks_used;
+    mark_t [1:0]                    marks;
   } chan_dec_t;
 
   typedef enum logic [1:0] {
@@ -260,9 +263,17 @@ package sf_pkg;
     CH_MISSING   = 2'd3
   } chan_result_e;
 
+  // Reader of a line, as the error log's SOURCE field gives it
+  typedef enum logic [1:0] {
+    SRC_HOST    = 2'd0,
+    SRC_PATROL  = 2'd1,
+    SRC_DEMAND  = 2'd2,
+    SRC_REBUILD = 2'd3
+  } read_src_e;
+
   // One decode event per line and group, for the RAS unit
   typedef struct packed {
-    logic                              maint;
+    read_src_e                         source;
     dram_addr_t                        addr;
     chan_result_e [NumChannels-1:0]    chan_result;
     logic [NumChannels-1:0][3:0]       corr_dev;
@@ -298,8 +309,16 @@ package sf_pkg;
     ERR_ORPHAN_DATA = 3'd3,
     ERR_ALERT       = 3'd4,
     ERR_CHAN_KILL   = 3'd5,
-    ERR_MARK        = 3'd6
+    ERR_MARK        = 3'd6,
+    ERR_REBUILD     = 3'd7
   } err_type_e;
+
+  // End of a rebuild, completed or stopped by a second kill
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] chan;
+    logic       stopped;
+  } rebuild_end_t;
 
   // Refresh and RFM demand of one rank, from the refresh unit to the scheduler
   typedef struct packed {
@@ -403,6 +422,7 @@ package sf_pkg;
     logic [4:0] wrdata_lat;
     logic [5:0] rd_lat_max;
     logic [5:0] alert_window;
+    logic [5:0] ca_window;
     logic [3:0] retry_limit;
   } phy_cfg_t;
 
@@ -483,6 +503,16 @@ package sf_pkg;
     word = {7'd0, group, addr.rank, addr.bg, addr.bank, addr.row, addr.col};
     fold = word[7:0] ^ word[15:8] ^ word[23:16] ^ word[31:24] ^ word[39:32];
     return (fold == 8'd0) ? 8'h01 : fold;
+  endfunction
+
+  function automatic read_src_e read_source(input logic maint, input mnt_kind_e kind);
+    if (!maint) return SRC_HOST;
+    case (kind)
+      MNT_SCRUB_PATROL: return SRC_PATROL;
+      MNT_SCRUB_DEMAND: return SRC_DEMAND;
+      MNT_REBUILD:      return SRC_REBUILD;
+      default:          return SRC_PATROL;
+    endcase
   endfunction
 
   function automatic walk_pos_t walk_pos(input dram_addr_t addr);

@@ -438,7 +438,7 @@ module sf_ras
       log_events[g]       = EventWidth'(1);
       log_entry[g].addr   = event_q[g].addr;
       log_entry[g].group  = 1'(g);
-      log_entry[g].source = event_q[g].maint ? SRC_PATROL : SRC_HOST;
+      log_entry[g].source = event_q[g].source;
       if (event_q[g].ue) begin
         log_entry[g].kind = ERR_UE;
         log_entry[g].chan = lowest(event_q[g].suspect);

@@ -14,20 +14,13 @@ package sf_ras_pkg;
   localparam int unsigned BucketIdxWidth = $clog2(BucketsPerChan);
   localparam int unsigned ChanIncWidth = 3;
 
-  typedef enum logic [1:0] {
-    SRC_HOST    = 2'd0,
-    SRC_PATROL  = 2'd1,
-    SRC_DEMAND  = 2'd2,
-    SRC_REBUILD = 2'd3
-  } log_source_e;
-
   typedef struct packed {
     dram_addr_t  addr;
     logic        group;
     logic [2:0]  chan;
     logic [3:0]  dev;
     err_type_e   kind;
-    log_source_e source;
+    read_src_e   source;
   } log_entry_t;
 
   // Interrupt causes, in IRQ_STATUS bit order
