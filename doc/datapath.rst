@@ -27,8 +27,9 @@ w+2     sf_ecc           encode and key (``enc_in_valid_i`` to ``enc_out_valid_o
 n+1     sf_ecc           key removal, syndromes, mark selection
 n+2     sf_ecc           locate or erasure solve
 n+3     sf_ecc           correct and flag (``dec_valid_o``)
-n+4     sf_raim          suspects and cross-check
-n+5     sf_raim          rebuild and select (``rrb_wr_valid_o``, ``mdb_wr_valid_o``, ``event_valid_o``)
+n+4     sf_raim          parity sum and decoder summary
+n+5     sf_raim          suspects and cross-check
+n+6     sf_raim          rebuild and select (``rrb_wr_valid_o``, ``mdb_wr_valid_o``, ``event_valid_o``)
 ======= ================ ====================================================
 
 The wide data registers are loaded only with a valid line and are not reset.
@@ -85,19 +86,21 @@ corr[w]        codeword w had an unmarked single-symbol correction (m = 0)
 corr_dev[w]    the corrected device when ``corr[w]`` is set
 suspect        any ``ue``, or ``corr`` naming more than one device
 marks_used     the channel was decoded with two marks
+marks          the marks the decoder used, after dropping a device above 9
+               and a repeated device. A single mark is always in ``marks[0]``,
+               and an unused mark reads as valid 0, device 0
 ============== ==============================================================
 
-Corrections of marked devices are not reported, because they charge nothing.
-``chan_dec_t`` has no field for the marked devices, which sf_raim needs to
-leave them out of its device comparison. Until it has one, the decoder passes
-them in ``corr_dev[0]`` (first mark) and ``corr_dev[1]`` (second mark) when
-the codeword has no unmarked correction, and 15 otherwise. A marked channel
-never makes an unmarked correction, so the two uses never meet.
+``corr_dev[w]`` is 15 whenever ``corr[w]`` is clear. Corrections of marked
+devices are not reported, because they charge nothing. sf_raim takes the
+marked devices from ``marks`` to leave them out of its device comparison.
 
 RAIM read side
 ==============
 
-Stage 1 forms the sum of the five decoded bursts. The codewords that rebuild
+Stage 1 forms the sum of the five decoded bursts, and registers its nonzero
+symbols, whether each codeword has more than three of them, and a summary of
+each channel's decoder status. The codewords that rebuild
 channel c from the other four are the sum XOR channel c's own codewords, so
 the sum itself is the difference between rebuilt and decoded codewords of
 every channel. One sum therefore serves the cross-check (any nonzero symbol),
@@ -105,7 +108,8 @@ the three-symbol limit (at most three nonzero symbols in each codeword), the
 device comparison (nonzero symbols outside the channel's marks) and the
 rebuild.
 
-The erasure set E is ``erase_mask | missing_mask | suspect``.
+Stage 2 makes the decision. The erasure set E is ``erase_mask | missing_mask |
+suspect``.
 
 * E with one channel. That channel is rebuilt.
 * E with two or more channels. The line is UE.
@@ -114,11 +118,13 @@ The erasure set E is ``erase_mask | missing_mask | suspect``.
   and a sole candidate with unmarked corrections is rebuilt only within the
   three-symbol limit. Every other case is UE and ``unblamed``.
 
-Stage 2 XORs the sum into the rebuilt data channel and writes the line to the
+Stage 3 XORs the sum into the rebuilt data channel and writes the line to the
 read return buffer (``tag.maint = 0``) or the maintenance data buffer (slot
 ``tag.slot[4:0]``). A UE line leaves with its decoded data unchanged and
 ``slverr`` (``mdb_wr_ue_o``) set. A rebuilt parity channel leaves the line
-unchanged.
+unchanged. Beside every maintenance line ``mdb_wr_mismatch_o`` says whether
+its parity check failed, which is the event's ``mismatch`` or any suspect
+channel.
 
 Decode event
 ============
@@ -143,9 +149,10 @@ rebuilt        c was rebuilt from the other four
 ============== ==============================================================
 
 ``mismatch`` is set for a nonzero sum with E empty, ``unblamed`` when that
-mismatch made the line UE, and ``ue`` for every UE line. Stage 1 registers the
+mismatch made the line UE, and ``ue`` for every UE line. Stage 2 registers the
 flags behind these fields (``raim_flags_t``) and sf_raim_event assembles the
-event in stage 2, beside the line select.
+event in stage 3, beside the line select. SOURCE comes from the stripe's tag
+(``read_source``).
 
 A blamed channel with two marks that differs in one unmarked device is a
 third failing device behind a full mark table. Reporting it as OK_CORR with
@@ -159,14 +166,16 @@ Timing
 ======
 
 The deepest stages are decoder stage 2 with two marks (a 10:1 multiplexer
-after the locator products, an XOR and a general GF(2^8) multiply) and RAIM
-stage 1 (a five-way XOR, a ten-input count per codeword and the blame
-decision). After a generic Yosys mapping to two-input gates the longest paths
-are 20 gates in the decoder, 7 in the encoder and 24 in RAIM stage 1. The
-event is assembled a stage later to keep it off that path. The line select in
-RAIM stage 2 fans one rebuild bit out to 512 bits per channel. These counts
-come from the generic mapping only, and the units have not yet been timed in
-the ASAP7 flow.
+after the locator products, an XOR and a general GF(2^8) multiply) and the
+RAIM cross-check. Timed alone in the ASAP7 flow at the slow corner, the RAIM
+unit with the sum, the symbol count and the blame decision in one stage missed
+400 MHz by 1195 ps. We now register the sum's nonzero symbols and the
+per-codeword count in stage 1, so stage 2 holds only the ten-bit device
+masks and the blame decision, and the event is assembled in stage 3. The line
+select in stage 3 fans one rebuild bit out to 512 bits per channel. The split
+adds one cycle to every read, in every mode. The decoder stages were reviewed
+against the per-stage budget of the architecture (about two 32-bit adds) and
+left as they are. Neither unit has been timed again since the change.
 
 Generated tables
 ================
@@ -190,8 +199,8 @@ disagreement fails the run. The generator writes the field tables
 reference model.
 
 The bench compares the encoder bursts, the stage 1 syndromes, the decoder data
-and status, and the line, response, route and event of sf_raim with the
-expected files. Lines and stripes enter with random bubbles. The decode
+and status (the marks included), and the line, response, route, event and
+maintenance parity flag of sf_raim with the expected files. Lines and stripes enter with random bubbles. The decode
 stripes are:
 
 ================ ======= ======================================================
@@ -231,9 +240,9 @@ Vectors                       253 encoder lines and 5606 stripes, no mismatch
 Reset with lines in flight    no output afterwards
 Beyond-design trials          399996 of 400000 flagged UE (99.999%), no
                               wrong data
-Run time                      105 s on a shared eight-core machine: the
-                              bench build (62 s) beside vector generation
-                              (28 s), then 43 s of simulation
+Run time                      2509 s on an eight-core machine shared with
+                              several other builds (a load of about 35),
+                              against 105 s on a quieter machine
 ============================= ================================================
 
 Each of the four trials not flagged had a stuck lane that matched the data in

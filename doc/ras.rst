@@ -4,9 +4,9 @@ RAS unit design
 
 sf_ras watches the decode events of both groups and keeps the error state of
 the array: counters, per-device correction counts, the marks that the decoders
-use, the state of each channel, the error log and the interrupt. Firmware sees
-all of it in the RAS window of the register map (see the RAS window section of
-the register description).
+use, the state of each channel, the error log and the interrupt. It also runs
+patrol and demand scrub. Firmware sees all of it in the RAS window of the
+register map (see the RAS window section of the register description).
 
 Events
 ======
@@ -42,8 +42,14 @@ in one cycle count twice.
 
 ``DEV_CE`` holds one 16-bit saturating count per group, rank, channel and
 device, and counts the charges of that device's leaky bucket (below). The
-counts are flops, 200 per group, and a window read is a 400-way multiplexer on
-the request address.
+counts are flops, 200 per group. A 400-way multiplexer does not fit one cycle,
+so a ``DEV_CE`` read takes two steps. In the request cycle we compare the word
+address with the 40 ranges of ten devices, select the ten counts of the
+matching group, rank and channel into a register, and keep the device offset.
+In the next cycle a 10:1 multiplexer picks the count and drives the response,
+which the register block takes in that cycle as for every other RAS register.
+APB therefore sees the same wait states for ``DEV_CE`` as for the rest of the
+window.
 
 Leaky buckets and marks
 =======================
@@ -72,12 +78,14 @@ killed. Otherwise the channel stays in service, the event is logged as
 per cycle at most, the lowest channel first.
 
 Error log
-Error log
 =========
 
 The log is a 32-entry FIFO that takes two entries per cycle. The sources of a
 cycle are taken in the order group 0 decode, group 1 decode, kills, second
-channels, marks, alert retry, orphans of group 0, orphans of group 1. A source
+channels, marks, alert retry, orphans of group 0, orphans of group 1, rebuild
+end. Each source finds out whether it is the first or second to push from the
+pushes below it alone, and the lost events are summed in an adder tree, so the
+arbitration has no chain across the nine sources. A source
 that stands for several events of one cycle (two kills, say) writes one entry
 for the first. Every event without an entry, because the log is full, because
 it is the third or later of its cycle or because its source already wrote
@@ -98,10 +106,12 @@ second channel   ``ERR_ALERT``       lowest channel left in service
 mark             ``ERR_MARK``        group, channel and device, rank in LOG_ADDR
 alert retry      ``ERR_ALERT``       lowest alerting channel
 orphan burst     ``ERR_ORPHAN_DATA`` group and lowest channel
+rebuild end      ``ERR_REBUILD``     rebuilt channel, DEV 0 completed, 1 stopped
 ================ =================== ==============================================
 
-The decode event carries only a maintenance bit, so every maintenance line is
-logged with SOURCE 1 (patrol) for now.
+Line entries take SOURCE from the decode event, which the RAIM stage derives
+from the read's tag (host, patrol, demand or rebuild). The rebuild end comes
+from sf_rebuild as a one-cycle ``rebuild_end_t`` on ``rebuild_end_i``.
 
 Channel state and marks
 =======================
@@ -140,13 +150,92 @@ ALERT        any ``alert_retry``
 ORPHAN       any orphan burst
 MARK         a mark taken by a device bucket
 SECOND_CHAN  a channel bucket over threshold while another is killed
+REBUILD      ``rebuild_end_i.valid``
 ============ ==========================================================
 
-Status
+Scrub
+=====
+
+sf_ras_scrub drives one request register per group in front of the
+maintenance port that sf_rebuild shares with the rebuild walk. Whenever the
+register is free, or is being accepted, it loads the head of the group's
+demand queue, or else the group's next patrol line when one is due. A request
+stays in the register until the port takes it, so a patrol step that waits
+behind the walk keeps its place. Completions come back as ``mnt_done_t`` with
+the step's kind and feed the counters and the count of patrol steps in flight.
+
+Patrol
+------
+
+sf_ras_patrol holds a group's position as a ``walk_pos_t`` and increments it
+with bank group fastest, wrapping each field at the populated maximum, which
+we register from POP so the increment only compares. A 16-bit timer counts
+the cycles since the last patrol step was accepted, and a step is offered once
+it reaches ``RAS_PATROL.INTERVAL``. In the cycle of an acceptance the timer
+still holds the old count, so only an interval of 0 or 1 offers again in that
+cycle.
+
+A full pass is a small sequence in sf_ras_scrub:
+
+======= =====================================================================
+State   What happens
+======= =====================================================================
+Idle    patrol runs from the current position while ``RAS_CTRL.PATROL`` is set
+Drain   entered on ``PATROL_CMD.START``. No patrol step is offered until none
+        is in the request registers or in flight, then both positions are
+        reset to line 0
+Run     both groups send one step per interval whatever PATROL says. A group
+        that has sent its last line stops. When both have and nothing is in
+        flight, DONE is set and the state returns to Idle
+======= =====================================================================
+
+Waiting for the steps in flight keeps the pass exact. Every patrol decode event
+seen in Run belongs to the pass, so ``PATROL_MISMATCH`` counts only there. A
+line fails the parity check when its event has ``mismatch`` set or names a
+suspect channel. The second case covers a line that a rebuild walk never wrote,
+because the new DIMM's content fails the address key and the channel is
+rebuilt as suspect rather than blamed. sf_raim gives the same flag with every
+maintenance line (``mdb_wr_mismatch_o``), for the maintenance path to report
+in ``mnt_done_t.mismatch``.
+
+Demand scrub
+------------
+
+A host read asks for a demand scrub when it is not UE and some channel in
+service (HEALTHY or REBUILDING) had an unmarked correction or was rebuilt as
+suspect. A channel erased by state is never suspect in the event, so a
+degraded array asks for nothing on reads that only rebuilt the dead channel
+(design review row DR-10).
+
+sf_ras_demand registers the request and then compares its line with the 16
+lines its group queued last. The filter is a small CAM on flops, replaced in
+round-robin order, and the compare and the insertion happen in the same
+cycle, so two reads of one line in consecutive cycles queue it once. A
+request that misses the filter is queued when the 1024-cycle window still has
+room under ``RAS_CTRL.DEMAND_CAP`` and the group's four-entry queue is not
+full. Group 0 takes the cap first. Every other request is dropped and counted,
+and it does not enter the filter.
+
+For example, with DEMAND_CAP at 16 and a failed device in channel 2, a stream
+of reads to distinct lines queues the first 16 requests of each window and
+drops the rest, and a line read again soon after its scrub is dropped by the
+filter until 16 newer lines of its group have been queued.
+
+Scrub counters
+--------------
+
+The five scrub counters (``PATROL_STEPS``, ``PATROL_MISMATCH``,
+``DEMAND_QUEUED``, ``DEMAND_DROPPED`` and ``SCRUB_WRITES``) are 32-bit and
+saturating and take up to two events per cycle, one per group.
+``SCRUB_WRITES`` counts completions with result ``MNT_WRITTEN``.
+
+Timing
 ======
 
-This version has no scrub engines, so ``RAS_CTRL.PATROL``, ``DEMAND``,
-``DEMAND_CAP`` and ``RAS_PATROL`` have no effect and ``scrub_req_valid_o``
-stays low. The register unit bench covers the counters, device counts, log,
-interrupt, marks, buckets and channel state.
-
+The deepest logic in sf_ras is the device bucket update, the error log
+arbitration and the ``DEV_CE`` read. A bucket update is a 40:1 read, an
+increment and a compare, then the write-back. We register the threshold
+minus one, so the compare (level at least threshold minus one) runs beside
+the increment instead of after it. The log and the ``DEV_CE`` read are
+arranged as described above. None of these units has been timed on its own
+in the ASAP7 flow since these changes.

@@ -241,14 +241,7 @@ module sf_ecc_dec
     status_d.marks[0]   = '{valid: mode2_q != DEC_LOCATE, dev: pos_a2_q};
     status_d.marks[1]   = '{valid: mode2_q == DEC_TWO_MARKS, dev: pos_b2_q};
     for (int unsigned w = 0; w < NumCodewords; w++) begin
-      status_d.corr_dev[w] = NoDevice;
-      if (corr2_q[w]) begin
-        status_d.corr_dev[w] = dev_index(hit2_q[w]);
-      end else if ((w == 0) && (mode2_q != DEC_LOCATE)) begin
-        status_d.corr_dev[w] = pos_a2_q;
-      end else if ((w == 1) && (mode2_q == DEC_TWO_MARKS)) begin
-        status_d.corr_dev[w] = pos_b2_q;
-      end
+      status_d.corr_dev[w] = corr2_q[w] ? dev_index(hit2_q[w]) : NoDevice;
     end
   end
 

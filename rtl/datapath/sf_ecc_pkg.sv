@@ -18,6 +18,21 @@ package sf_ecc_pkg;
   typedef cw_data_t [NumCodewords-1:0] burst_data_t;
   typedef logic [ChanDataWidth-1:0] chan_data_t;
 
+  // Parity sum of one stripe and the decoder summary of each channel
+  typedef struct packed {
+    read_src_e                               source;
+    dram_addr_t                              addr;
+    logic [NumChannels-1:0]                  killed;
+    logic [NumChannels-1:0]                  missing;
+    logic [NumChannels-1:0]                  suspect;
+    logic [NumChannels-1:0]                  has_corr;
+    logic [NumChannels-1:0]                  both_marks;
+    logic [NumChannels-1:0][NumDevices-1:0]  marked;
+    logic [NumChannels-1:0][NumDevices-1:0]  corr_devs;
+    logic [NumCodewords-1:0][NumDevices-1:0] sym_diff;
+    logic [NumCodewords-1:0]                 wide;
+  } raim_sum_t;
+
   // Cross-check result of one stripe, turned into its decode event a stage later
   typedef struct packed {
     read_src_e                               source;
@@ -116,16 +131,12 @@ package sf_ecc_pkg;
     return (mask & (mask - 1'b1)) != '0;
   endfunction
 
-  // Devices named by the corrected-device fields of codewords without an unmarked correction.
-  // chan_dec_t has no field for the marks, so the decoder passes them in corr_dev of
-  // codewords 0 and 1 (a marked channel never makes an unmarked correction).
-  function automatic logic [NumDevices-1:0] marked_devices(
-      input logic [NumCodewords-1:0] corr,
-      input logic [NumCodewords-1:0][DevIdxWidth-1:0] corr_dev);
+  // Devices a decoder used as erasures
+  function automatic logic [NumDevices-1:0] marked_devices(input mark_t [1:0] marks);
     logic [NumDevices-1:0] mask;
     mask = '0;
-    for (int unsigned w = 0; w < 2; w++) begin
-      if (!corr[w]) mask |= dev_onehot(corr_dev[w]);
+    for (int unsigned m = 0; m < 2; m++) begin
+      if (marks[m].valid) mask |= dev_onehot(marks[m].dev);
     end
     return mask;
   endfunction

@@ -1,8 +1,9 @@
 // Parity generation, channel reconstruction and parity cross-check of one group.
 // The write side XORs the four data slices of a line into the parity channel's data. The read
-// side takes the decoded stripe through two stages: suspects and cross-check pick the channel
-// to rebuild (or UE), then the rebuilt slice is selected into the line, which goes to the read
-// return buffer or the maintenance data buffer with one decode event for the RAS unit.
+// side takes the decoded stripe through three stages: the parity sum, then suspects and the
+// cross-check that pick the channel to rebuild (or UE), then the rebuilt slice is selected into
+// the line, which goes to the read return buffer or the maintenance data buffer with one decode
+// event for the RAS unit. Every stripe takes the same three cycles, whatever it needs.
 `include "sf_assert.svh"
 
 module sf_raim
@@ -36,6 +37,7 @@ module sf_raim
     output logic [MdbIdxWidth-1:0] mdb_wr_slot_o,
     output logic [  LineWidth-1:0] mdb_wr_data_o,
     output logic                   mdb_wr_ue_o,
+    output logic                   mdb_wr_mismatch_o,
 
     // Decode event for RAS
     output logic       event_valid_o,
@@ -80,21 +82,59 @@ module sf_raim
   assign enc_in_meta_o  = enc_meta_q;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: suspects and cross-check
+  // Stage 1: parity sum
   // ---------------------------------------------------------------------------
 
-  logic        [NumDataChannels-1:0][ChanDataWidth-1:0] line_d;
-  logic        [  ChanDataWidth-1:0]                    sum_d;
-  logic        [    NumChannels-1:0]                    rebuild_d;
-  logic                                                 ue_d;
-  raim_flags_t                                          flags_d;
+  logic      [NumDataChannels-1:0][ChanDataWidth-1:0] line_d;
+  logic      [  ChanDataWidth-1:0]                    sum_d;
+  raim_sum_t                                          summary_d;
 
-  sf_raim_check u_check (
+  sf_raim_sum u_sum (
       .meta_i   (dec_meta_i),
       .data_i   (dec_data_i),
       .status_i (dec_status_i),
       .line_o   (line_d),
       .sum_o    (sum_d),
+      .summary_o(summary_d)
+  );
+
+  logic                                               sum_valid_q;
+  rd_tag_t                                            sum_tag_q;
+  raim_sum_t                                          summary_q;
+  logic      [NumDataChannels-1:0][ChanDataWidth-1:0] sum_line_q;
+  logic      [  ChanDataWidth-1:0]                    sum_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      sum_tag_q   <= '0;
+      summary_q   <= '0;
+    end else begin
+      sum_valid_q <= dec_valid_i;
+      if (dec_valid_i) begin
+        sum_tag_q <= dec_meta_i.tag;
+        summary_q <= summary_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_valid_i) begin
+      sum_line_q <= line_d;
+      sum_data_q <= sum_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: suspects and cross-check
+  // ---------------------------------------------------------------------------
+
+  logic        [NumChannels-1:0] rebuild_d;
+  logic                          ue_d;
+  raim_flags_t                   flags_d;
+
+  sf_raim_check u_check (
+      .summary_i(summary_q),
       .rebuild_o(rebuild_d),
       .ue_o     (ue_d),
       .flags_o  (flags_d)
@@ -117,9 +157,9 @@ module sf_raim
       check_ue_q      <= 1'b0;
       check_flags_q   <= '0;
     end else begin
-      check_valid_q <= dec_valid_i;
-      if (dec_valid_i) begin
-        check_tag_q     <= dec_meta_i.tag;
+      check_valid_q <= sum_valid_q;
+      if (sum_valid_q) begin
+        check_tag_q     <= sum_tag_q;
         check_rebuild_q <= rebuild_d[NumDataChannels-1:0];
         check_ue_q      <= ue_d;
         check_flags_q   <= flags_d;
@@ -128,14 +168,14 @@ module sf_raim
   end
 
   always_ff @(posedge clk_i) begin
-    if (dec_valid_i) begin
-      check_line_q <= line_d;
-      check_sum_q  <= sum_d;
+    if (sum_valid_q) begin
+      check_line_q <= sum_line_q;
+      check_sum_q  <= sum_data_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: rebuild and select
+  // Stage 3: rebuild and select
   // ---------------------------------------------------------------------------
 
   dec_event_t event_d;
@@ -159,25 +199,28 @@ module sf_raim
   logic                       event_valid_q;
   rd_tag_t                    out_tag_q;
   logic                       out_ue_q;
+  logic                       out_mismatch_q;
   logic       [LineWidth-1:0] out_line_q;
   dec_event_t                 out_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rrb_valid_q   <= 1'b0;
-      mdb_valid_q   <= 1'b0;
-      event_valid_q <= 1'b0;
-      out_tag_q     <= '0;
-      out_ue_q      <= 1'b0;
-      out_event_q   <= '0;
+      rrb_valid_q    <= 1'b0;
+      mdb_valid_q    <= 1'b0;
+      event_valid_q  <= 1'b0;
+      out_tag_q      <= '0;
+      out_ue_q       <= 1'b0;
+      out_mismatch_q <= 1'b0;
+      out_event_q    <= '0;
     end else begin
       rrb_valid_q   <= check_valid_q && !check_tag_q.maint;
       mdb_valid_q   <= check_valid_q && check_tag_q.maint;
       event_valid_q <= check_valid_q;
       if (check_valid_q) begin
-        out_tag_q   <= check_tag_q;
-        out_ue_q    <= check_ue_q;
-        out_event_q <= event_d;
+        out_tag_q      <= check_tag_q;
+        out_ue_q       <= check_ue_q;
+        out_mismatch_q <= event_d.mismatch || (event_d.suspect != '0);
+        out_event_q    <= event_d;
       end
     end
   end
@@ -197,6 +240,7 @@ module sf_raim
   assign mdb_wr_slot_o        = out_tag_q.slot[MdbIdxWidth-1:0];
   assign mdb_wr_data_o        = out_line_q;
   assign mdb_wr_ue_o          = out_ue_q;
+  assign mdb_wr_mismatch_o    = out_mismatch_q;
 
   assign event_valid_o        = event_valid_q;
   assign event_o              = out_event_q;
@@ -209,15 +253,16 @@ module sf_raim
   `SF_ASSERT_KNOWN(DecMetaKnown_A, dec_valid_i ? dec_meta_i : '0, clk_i, rst_ni)
   `SF_ASSERT_NEVER(BothBuffers_A, rrb_valid_q && mdb_valid_q, clk_i, rst_ni)
   `SF_ASSERT(EventPerLine_A, event_valid_q == (rrb_valid_q || mdb_valid_q), clk_i, rst_ni)
-  `SF_ASSERT(OneRebuild_A, !dec_valid_i || $onehot0(rebuild_d), clk_i, rst_ni)
+  `SF_ASSERT(OneRebuild_A, !sum_valid_q || $onehot0(rebuild_d), clk_i, rst_ni)
   `SF_ASSERT(MdbSlotRange_A,
              !(dec_valid_i && dec_meta_i.tag.maint) || (dec_meta_i.tag.slot < SlotWidth'(MdbDepth)),
              clk_i, rst_ni)
-  `SF_ASSERT_NEVER(RebuildAndUe_A, dec_valid_i && ue_d && (rebuild_d != '0), clk_i, rst_ni)
-  `SF_COVER(Blamed_C, dec_valid_i && flags_d.mismatch && flags_d.blame, clk_i, rst_ni)
-  `SF_COVER(Unblamed_C, dec_valid_i && flags_d.mismatch && !flags_d.blame, clk_i, rst_ni)
-  `SF_COVER(Rebuild_C, dec_valid_i && (rebuild_d != '0), clk_i, rst_ni)
-  `SF_COVER(LineUe_C, dec_valid_i && ue_d, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(RebuildAndUe_A, sum_valid_q && ue_d && (rebuild_d != '0), clk_i, rst_ni)
+  `SF_COVER(Blamed_C, sum_valid_q && flags_d.mismatch && flags_d.blame, clk_i, rst_ni)
+  `SF_COVER(Unblamed_C, sum_valid_q && flags_d.mismatch && !flags_d.blame, clk_i, rst_ni)
+  `SF_COVER(Rebuild_C, sum_valid_q && (rebuild_d != '0), clk_i, rst_ni)
+  `SF_COVER(LineUe_C, sum_valid_q && ue_d, clk_i, rst_ni)
+  `SF_COVER(MaintMismatch_C, mdb_valid_q && out_mismatch_q, clk_i, rst_ni)
   `SF_COVER(MaintLine_C, mdb_valid_q, clk_i, rst_ni)
 
 endmodule

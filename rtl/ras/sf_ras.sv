@@ -1,9 +1,9 @@
-// Error counting, marks, channel state, error log and interrupt.
+// Error counting, marks, channel state, scrub, error log and interrupt.
 // Decode events of both groups are registered once and then feed the counters,
-// the per-device counts and the error log in parallel. Marks and channel states
-// are flops that firmware writes over the register window; the rebuild unit and
-// a stuck alert change channel states too. Every window read is answered from a
-// register in the cycle after the request.
+// the per-device counts, the scrub engines and the error log in parallel. Marks and
+// channel states are flops that firmware writes over the register window, and the
+// rebuild unit and a stuck alert change channel states too. Window reads are answered
+// from a register in the cycle after the request.
 `include "sf_assert.svh"
 
 module sf_ras
@@ -40,6 +40,9 @@ module sf_ras
     input  logic      [NumGroups-1:0] scrub_done_valid_i,
     input  mnt_done_t [NumGroups-1:0] scrub_done_i,
 
+    // End of a rebuild, completed or stopped
+    input rebuild_end_t rebuild_end_i,
+
     // Register window
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o,
@@ -50,6 +53,8 @@ module sf_ras
   // Window word addresses
   localparam logic [9:0] WordChanState = 10'h000;
   localparam logic [9:0] WordChanCmd = 10'h001;
+  localparam logic [9:0] WordPatrolCmd = 10'h002;
+  localparam logic [9:0] WordPatrolStatus = 10'h003;
   localparam logic [9:0] WordIrqStatus = 10'h004;
   localparam logic [9:0] WordIrqEnable = 10'h005;
   localparam logic [9:0] WordLogStatus = 10'h008;
@@ -62,18 +67,24 @@ module sf_ras
   localparam logic [9:0] WordLineUe = 10'h021;
   localparam logic [9:0] WordMismatch = 10'h022;
   localparam logic [9:0] WordOrphan = 10'h023;
+  localparam logic [9:0] WordPatrolSteps = 10'h024;
+  localparam logic [9:0] WordPatrolMismatch = 10'h025;
+  localparam logic [9:0] WordDemandQueued = 10'h026;
+  localparam logic [9:0] WordDemandDropped = 10'h027;
+  localparam logic [9:0] WordScrubWrites = 10'h028;
   localparam logic [9:0] WordMark = 10'h040;
   localparam logic [9:0] WordDevCe = 10'h080;
 
-  localparam int unsigned NumMarkSets = NumGroups * MaxRanks * NumChannels;
   localparam int unsigned NumDevs = NumGroups * DevsPerGroup;
+  localparam int unsigned DevSets = NumDevs / NumDevices;
 
   // Input stage
-  logic       [  NumGroups-1:0]                  event_valid_q;
-  dec_event_t [  NumGroups-1:0]                  event_q;
-  logic       [  NumGroups-1:0][NumChannels-1:0] orphan_q;
-  logic       [NumChannels-1:0]                  alert_retry_q;
-  logic       [NumChannels-1:0]                  alert_stuck_q;
+  logic         [  NumGroups-1:0]                  event_valid_q;
+  dec_event_t   [  NumGroups-1:0]                  event_q;
+  logic         [  NumGroups-1:0][NumChannels-1:0] orphan_q;
+  logic         [NumChannels-1:0]                  alert_retry_q;
+  logic         [NumChannels-1:0]                  alert_stuck_q;
+  rebuild_end_t                                    rebuild_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,32 +93,34 @@ module sf_ras
       orphan_q      <= '0;
       alert_retry_q <= '0;
       alert_stuck_q <= '0;
+      rebuild_end_q <= '0;
     end else begin
       event_valid_q <= event_valid_i;
       event_q       <= event_i;
       orphan_q      <= orphan_i;
       alert_retry_q <= alert_retry_i;
       alert_stuck_q <= alert_stuck_i;
+      rebuild_end_q <= rebuild_end_i;
     end
   end
 
   // Per-channel view of each event
-  mark_t [NumMarkSets-1:0][1:0] mark_q, mark_d;
-  chan_state_e [NumChannels-1:0] state_q, state_d;
-  logic [  NumGroups-1:0][  NumChannels-1:0] dev_marked;
-  logic [  NumGroups-1:0][  NumChannels-1:0] dev_hit;
-  logic [  NumGroups-1:0][  NumChannels-1:0] unmarked_corr;
-  logic [  NumGroups-1:0][  NumChannels-1:0] chan_note;
-  logic [  NumGroups-1:0]                    noteworthy;
+  mark_t       [NumMarkSets-1:0][              1:0] mark_q;
+  chan_state_e [NumChannels-1:0]                    state_q;
+  logic        [  NumGroups-1:0][  NumChannels-1:0] dev_marked;
+  logic        [  NumGroups-1:0][  NumChannels-1:0] dev_hit;
+  logic        [  NumGroups-1:0][  NumChannels-1:0] unmarked_corr;
+  logic        [  NumGroups-1:0][  NumChannels-1:0] chan_note;
+  logic        [  NumGroups-1:0]                    noteworthy;
 
   // Counters
-  logic [NumChannels-1:0][   CountWidth-1:0] chan_ce;
-  logic [NumChannels-1:0][   CountWidth-1:0] chan_ue;
-  logic [ CountWidth-1:0]                    line_ce;
-  logic [ CountWidth-1:0]                    line_ue;
-  logic [ CountWidth-1:0]                    mismatch;
-  logic [ CountWidth-1:0]                    orphans;
-  logic [    NumDevs-1:0][DevCountWidth-1:0] dev_count;
+  logic        [NumChannels-1:0][   CountWidth-1:0] chan_ce;
+  logic        [NumChannels-1:0][   CountWidth-1:0] chan_ue;
+  logic        [ CountWidth-1:0]                    line_ce;
+  logic        [ CountWidth-1:0]                    line_ue;
+  logic        [ CountWidth-1:0]                    mismatch;
+  logic        [ CountWidth-1:0]                    orphans;
+  logic        [    NumDevs-1:0][DevCountWidth-1:0] dev_count;
 
   sf_ras_count u_count (
       .clk_i          (clk_i),
@@ -141,77 +154,25 @@ module sf_ras
   logic       reg_write;
   logic       reg_read;
 
-  assign word      = reg_req_i.addr[RegAddrWidth-1:2];
-  assign reg_write = reg_req_i.valid && reg_req_i.write;
-  assign reg_read  = reg_req_i.valid && !reg_req_i.write;
+  logic [9:0] mark_index;
 
+  assign word       = reg_req_i.addr[RegAddrWidth-1:2];
+  assign reg_write  = reg_req_i.valid && reg_req_i.write;
+  assign reg_read   = reg_req_i.valid && !reg_req_i.write;
+  assign mark_index = word - WordMark;
 
-  // Channel states
-  logic [NumChannels-1:0] stuck_seen_q, stuck_seen_d;
-  logic [NumChannels-1:0] entering_isolated;
-  logic [NumChannels-1:0] stuck_new;
-  logic [NumChannels-1:0] chan_over;
-  logic [NumChannels-1:0] kill_mask;
-  logic [NumChannels-1:0] second_mask;
-  logic                   killed_before;
+  // Channel states, set by the instance after the channel buckets
+  logic        [NumChannels-1:0] entering_isolated;
+  logic        [NumChannels-1:0] chan_over;
+  logic        [NumChannels-1:0] kill_mask;
+  logic        [NumChannels-1:0] second_mask;
+  logic                          chan_cmd;
+  chan_state_e                   chan_cmd_state;
 
-  // A stuck alert kills its channel whatever the others do. A bucket kills
-  // only while no other channel is killed, and only one channel per cycle.
-  always_comb begin
-    stuck_new    = alert_stuck_q & ~stuck_seen_q;
-    stuck_seen_d = alert_stuck_q;
-    second_mask   = '0;
-    killed_before = 1'b0;
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      kill_mask[c] = stuck_new[c] && state_q[c] != CH_KILLED;
-    end
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      if (ras_cfg_i.auto_kill_en && chan_over[c] && state_q[c] == CH_HEALTHY && !kill_mask[c]) begin
-        killed_before = 1'b0;
-        for (int unsigned k = 0; k < NumChannels; k++) begin
-          killed_before |= k != c && (state_q[k] == CH_KILLED || kill_mask[k]);
-        end
-        if (killed_before) begin
-          second_mask[c] = 1'b1;
-        end else begin
-          kill_mask[c] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Firmware first, then a policy kill, then the rebuild unit, which
-  // wins on the same channel because it sequences the channel through rebuild.
-  always_comb begin
-    state_d = state_q;
-    if (reg_write && word == WordChanCmd && reg_req_i.wdata[2:0] < 3'(NumChannels)
-        && (chan_state_e'(reg_req_i.wdata[5:4]) == CH_KILLED || chan_state_e'(reg_req_i.wdata[5:4]) == CH_HEALTHY)) begin
-      state_d[reg_req_i.wdata[2:0]] = chan_state_e'(reg_req_i.wdata[5:4]);
-    end
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      if (kill_mask[c]) begin
-        state_d[c] = CH_KILLED;
-      end
-    end
-    if (rb_set_valid_i && rb_set_chan_i < 3'(NumChannels)) begin
-      state_d[rb_set_chan_i] = rb_set_state_i;
-    end
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      entering_isolated[c] = state_d[c] == CH_ISOLATED && state_q[c] != CH_ISOLATED;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) begin
-        state_q[c] <= CH_HEALTHY;
-      end
-      stuck_seen_q <= '0;
-    end else begin
-      state_q      <= state_d;
-      stuck_seen_q <= stuck_seen_d;
-    end
-  end
+  // Firmware may only kill a channel or return it to HEALTHY
+  assign chan_cmd_state = chan_state_e'(reg_req_i.wdata[5:4]);
+  assign chan_cmd = reg_write && word == WordChanCmd
+                 && (chan_cmd_state == CH_KILLED || chan_cmd_state == CH_HEALTHY);
 
   assign chan_state_o = state_q;
 
@@ -318,69 +279,56 @@ module sf_ras
       .over_o         (chan_over)
   );
 
-  // Marks, index (group * MaxRanks + rank) * NumChannels + channel. A channel
-  // loses its marks when it is isolated for rebuild.
+  sf_ras_state u_state (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .auto_kill_i   (ras_cfg_i.auto_kill_en),
+      .over_i        (chan_over),
+      .stuck_i       (alert_stuck_q),
+      .cmd_valid_i   (chan_cmd),
+      .cmd_chan_i    (reg_req_i.wdata[2:0]),
+      .cmd_state_i   (chan_cmd_state),
+      .rb_set_valid_i(rb_set_valid_i),
+      .rb_set_chan_i (rb_set_chan_i),
+      .rb_set_state_i(rb_set_state_i),
+      .state_o       (state_q),
+      .kill_o        (kill_mask),
+      .second_o      (second_mask),
+      .isolating_o   (entering_isolated)
+  );
 
-  logic                  mark_taken;
-  logic [EventWidth-1:0] mark_count;
-  logic                  mark_group;
-  logic [           2:0] mark_chan;
-  logic [           3:0] mark_dev;
-  logic [ RankWidth-1:0] mark_rank;
+  // Marks
+  mark_t [           1:0] mark_write;
+  logic                   mark_taken;
+  logic  [EventWidth-1:0] mark_count;
+  logic                   mark_group;
+  logic  [           2:0] mark_chan;
+  logic  [           3:0] mark_dev;
+  logic  [ RankWidth-1:0] mark_rank;
 
-  always_comb begin
-    mark_d     = mark_q;
-    dev_full   = '0;
-    mark_taken = 1'b0;
-    mark_count = '0;
-    mark_group = 1'b0;
-    mark_chan  = '0;
-    mark_dev   = '0;
-    mark_rank  = '0;
+  assign mark_write[0] = '{valid: reg_req_i.wdata[4], dev: reg_req_i.wdata[3:0]};
+  assign mark_write[1] = '{valid: reg_req_i.wdata[12], dev: reg_req_i.wdata[11:8]};
 
-    // Buckets take a free mark, or become a channel event when both are used
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      for (int unsigned c = 0; c < NumChannels; c++) begin
-        for (int unsigned r = 0; r < MaxRanks; r++) begin
-          if (ras_cfg_i.auto_mark_en && dev_over[g][c] && dev_over_rank[g] == RankWidth'(r)) begin
-            if (!mark_q[(g*MaxRanks+r)*NumChannels+c][0].valid) begin
-              mark_d[(g*MaxRanks+r)*NumChannels+c][0] = '{valid: 1'b1, dev: dev_over_dev[g][c]};
-            end else if (!mark_q[(g*MaxRanks+r)*NumChannels+c][1].valid) begin
-              mark_d[(g*MaxRanks+r)*NumChannels+c][1] = '{valid: 1'b1, dev: dev_over_dev[g][c]};
-            end else begin
-              dev_full[g][c] = 1'b1;
-            end
-            mark_count = mark_count + EventWidth'(!dev_full[g][c]);
-            if (!dev_full[g][c] && !mark_taken) begin
-              mark_taken = 1'b1;
-              mark_group = 1'(g);
-              mark_chan  = 3'(c);
-              mark_dev   = dev_over_dev[g][c];
-              mark_rank  = RankWidth'(r);
-            end
-          end
-        end
-      end
-    end
-
-    for (int unsigned i = 0; i < NumMarkSets; i++) begin
-      if (reg_write && word == WordMark + 10'(i)) begin
-        mark_d[i][0] = '{valid: reg_req_i.wdata[4], dev: reg_req_i.wdata[3:0]};
-        mark_d[i][1] = '{valid: reg_req_i.wdata[12], dev: reg_req_i.wdata[11:8]};
-      end
-      if (entering_isolated[i%NumChannels]) begin
-        mark_d[i] = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_q <= '0;
-    end else begin
-      mark_q <= mark_d;
-    end
-  end
+  sf_ras_mark u_mark (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .auto_mark_i  (ras_cfg_i.auto_mark_en),
+      .over_i       (dev_over),
+      .over_rank_i  (dev_over_rank),
+      .over_dev_i   (dev_over_dev),
+      .write_i      (reg_write && word >= WordMark && mark_index < 10'(NumMarkSets)),
+      .write_index_i(mark_index[MarkIdxWidth-1:0]),
+      .write_marks_i(mark_write),
+      .clear_i      (entering_isolated),
+      .marks_o      (mark_q),
+      .full_o       (dev_full),
+      .taken_o      (mark_taken),
+      .taken_count_o(mark_count),
+      .taken_group_o(mark_group),
+      .taken_chan_o (mark_chan),
+      .taken_dev_o  (mark_dev),
+      .taken_rank_o (mark_rank)
+  );
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_marks_group
     for (genvar r = 0; r < MaxRanks; r++) begin : g_marks_rank
@@ -391,12 +339,13 @@ module sf_ras
   end
 
   // Error log entries, in the order group 0, group 1, kills, second channels,
-  // marks, alert retry, orphans of group 0 and of group 1
+  // marks, alert retry, orphans of group 0 and of group 1, rebuild end
   localparam int unsigned SrcKill = NumGroups;
   localparam int unsigned SrcSecond = NumGroups + 1;
   localparam int unsigned SrcMark = NumGroups + 2;
   localparam int unsigned SrcAlert = NumGroups + 3;
   localparam int unsigned SrcOrphan = NumGroups + 4;
+  localparam int unsigned SrcRebuild = SrcOrphan + NumGroups;
 
   log_entry_t [NumLogSources-1:0]                 log_entry;
   logic       [NumLogSources-1:0]                 log_push;
@@ -488,6 +437,12 @@ module sf_ras
       log_entry[SrcOrphan+g].group = 1'(g);
       log_entry[SrcOrphan+g].chan  = lowest(orphan_q[g]);
     end
+
+    log_push[SrcRebuild]       = rebuild_end_q.valid;
+    log_events[SrcRebuild]     = EventWidth'(1);
+    log_entry[SrcRebuild].kind = ERR_REBUILD;
+    log_entry[SrcRebuild].chan = rebuild_end_q.chan;
+    log_entry[SrcRebuild].dev  = 4'(rebuild_end_q.stopped);
   end
 
   assign log_pop = reg_write && word == WordLogPop;
@@ -526,6 +481,7 @@ module sf_ras
     irq_set.orphan       = orphan_q != '0;
     irq_set.mark         = mark_taken;
     irq_set.second_chan  = second_mask != '0;
+    irq_set.rebuild      = rebuild_end_q.valid;
 
     irq_status_d         = irq_status_q;
     irq_enable_d         = irq_enable_q;
@@ -552,16 +508,103 @@ module sf_ras
 
   assign irq_o = |(irq_status_q & irq_enable_q);
 
-  // Window reads. The device counts are a 400-way multiplexer on the request
-  // address, about nine gate levels, and the word address comes from a flop.
+  // Scrub
+  logic                         pass_start;
+  logic                         pass_busy;
+  logic                         pass_done;
+  logic       [NumChannels-1:0] in_service;
+  logic       [  NumGroups-1:0] demand_ask;
+  dram_addr_t [  NumGroups-1:0] demand_addr;
+  logic       [  NumGroups-1:0] patrol_fail;
+  logic       [ CountWidth-1:0] patrol_steps;
+  logic       [ CountWidth-1:0] patrol_mismatch;
+  logic       [ CountWidth-1:0] demand_queued;
+  logic       [ CountWidth-1:0] demand_dropped;
+  logic       [ CountWidth-1:0] scrub_writes;
+
+  assign pass_start = reg_write && word == WordPatrolCmd && reg_req_i.wdata[0];
+
+  // Only host reads that repaired a channel in service ask for a demand scrub
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      in_service[c] = state_q[c] == CH_HEALTHY || state_q[c] == CH_REBUILDING;
+    end
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      demand_addr[g] = event_q[g].addr;
+      demand_ask[g]  = event_valid_q[g] && event_q[g].source == SRC_HOST && !event_q[g].ue
+                    && ((unmarked_corr[g] | (event_q[g].suspect & event_q[g].rebuilt)) & in_service) != '0;
+      patrol_fail[g] = event_valid_q[g] && event_q[g].source == SRC_PATROL
+                    && (event_q[g].mismatch || event_q[g].suspect != '0);
+    end
+  end
+
+  sf_ras_scrub u_scrub (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pop_cfg_i         (pop_cfg_i),
+      .patrol_en_i       (ras_cfg_i.patrol_en),
+      .interval_i        (ras_cfg_i.patrol_interval),
+      .demand_en_i       (ras_cfg_i.demand_en),
+      .demand_cap_i      (ras_cfg_i.demand_cap),
+      .pass_start_i      (pass_start),
+      .demand_ask_i      (demand_ask),
+      .demand_addr_i     (demand_addr),
+      .patrol_fail_i     (patrol_fail),
+      .scrub_req_valid_o (scrub_req_valid_o),
+      .scrub_req_o       (scrub_req_o),
+      .scrub_req_ready_i (scrub_req_ready_i),
+      .scrub_done_valid_i(scrub_done_valid_i),
+      .scrub_done_i      (scrub_done_i),
+      .pass_busy_o       (pass_busy),
+      .pass_done_o       (pass_done),
+      .patrol_steps_o    (patrol_steps),
+      .patrol_mismatch_o (patrol_mismatch),
+      .demand_queued_o   (demand_queued),
+      .demand_dropped_o  (demand_dropped),
+      .scrub_writes_o    (scrub_writes)
+  );
+
+  // Device count reads take two steps: the request cycle selects the ten counts of one
+  // (group, rank, channel) into a register, and the cycle after picks the device. Together
+  // they replace a 400-way multiplexer that would not fit one cycle.
+  logic [   DevSets-1:0]                    dev_set_hit;
+  logic [NumDevices-1:0][DevCountWidth-1:0] dev_set_d;
+  logic [           3:0]                    dev_offset_d;
+  logic                                     dev_read_q;
+  logic [NumDevices-1:0][DevCountWidth-1:0] dev_set_q;
+  logic [           3:0]                    dev_offset_q;
+
+  always_comb begin
+    dev_set_d    = '0;
+    dev_offset_d = '0;
+    for (int unsigned s = 0; s < DevSets; s++) begin
+      dev_set_hit[s] = word >= WordDevCe + 10'(s * NumDevices)
+                    && word < WordDevCe + 10'((s + 1) * NumDevices);
+      if (dev_set_hit[s]) begin
+        dev_set_d |= dev_count[s*NumDevices+:NumDevices];
+        dev_offset_d |= 4'(word - WordDevCe - 10'(s * NumDevices));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dev_read_q   <= 1'b0;
+      dev_set_q    <= '0;
+      dev_offset_q <= '0;
+    end else begin
+      dev_read_q <= reg_read && dev_set_hit != '0;
+      if (reg_read) begin
+        dev_set_q    <= dev_set_d;
+        dev_offset_q <= dev_offset_d;
+      end
+    end
+  end
+
+  // Window reads
   logic     [31:0] rdata_d;
   logic            error_d;
-  logic     [ 9:0] dev_index;
-  logic     [ 9:0] mark_index;
   reg_rsp_t        rsp_q;
-
-  assign dev_index  = word - WordDevCe;
-  assign mark_index = word - WordMark;
 
   always_comb begin
     rdata_d = '0;
@@ -572,7 +615,8 @@ module sf_ras
           rdata_d[2*c+:2] = state_q[c];
         end
       end
-      WordChanCmd, WordLogPop: ;
+      WordChanCmd, WordLogPop, WordPatrolCmd: ;
+      WordPatrolStatus: rdata_d[1:0] = {pass_done, pass_busy};
       WordIrqStatus: rdata_d[NumIrqCauses-1:0] = irq_status_q;
       WordIrqEnable: rdata_d[NumIrqCauses-1:0] = irq_enable_q;
       WordLogStatus: rdata_d = {log_overflow, 10'd0, log_count};
@@ -587,6 +631,11 @@ module sf_ras
       WordLineUe:    rdata_d = line_ue;
       WordMismatch:  rdata_d = mismatch;
       WordOrphan:    rdata_d = orphans;
+      WordPatrolSteps:    rdata_d = patrol_steps;
+      WordPatrolMismatch: rdata_d = patrol_mismatch;
+      WordDemandQueued:   rdata_d = demand_queued;
+      WordDemandDropped:  rdata_d = demand_dropped;
+      WordScrubWrites:    rdata_d = scrub_writes;
       default: begin
         if (word >= WordChanCe && word < WordChanCe + 10'(NumChannels)) begin
           rdata_d = chan_ce[word[2:0]];
@@ -601,9 +650,7 @@ module sf_ras
             mark_q[mark_index[5:0]][0].valid,
             mark_q[mark_index[5:0]][0].dev
           };
-        end else if (word >= WordDevCe && dev_index < 10'(NumDevs)) begin
-          rdata_d = {16'd0, dev_count[dev_index[8:0]]};
-        end else begin
+        end else if (dev_set_hit == '0) begin
           error_d = 1'b1;
         end
       end
@@ -624,24 +671,19 @@ module sf_ras
     end
   end
 
-  assign reg_rsp_o         = rsp_q;
-
-  // Scrub comes with the patrol engine
-  assign scrub_req_valid_o = '0;
-  assign scrub_req_o       = '0;
-
-  // Inputs of the scrub engines
-  logic unused_inputs;
-  assign unused_inputs = ^{ras_cfg_i.patrol_en, ras_cfg_i.patrol_interval, ras_cfg_i.demand_en,
-                           ras_cfg_i.demand_cap, pop_cfg_i, scrub_req_ready_i, scrub_done_valid_i,
-                           scrub_done_i};
+  always_comb begin
+    reg_rsp_o = rsp_q;
+    if (dev_read_q) begin
+      reg_rsp_o.rdata = {16'd0, dev_set_q[dev_offset_q]};
+    end
+  end
 
   // Assertions
-  `SF_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
   `SF_ASSERT_KNOWN(RspKnown, rsp_q, clk_i, rst_ni)
-  `SF_COVER(PolicyKill, kill_mask != '0, clk_i, rst_ni)
-  `SF_COVER(SecondChannel, second_mask != '0, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(KillAndSecond, (kill_mask & second_mask) != '0, clk_i, rst_ni)
   `SF_COVER(BothGroupsLog, log_push[1:0] == 2'b11, clk_i, rst_ni)
+  `SF_ASSERT(DevSetOneHot, $onehot0(dev_set_hit), clk_i, rst_ni)
+  `SF_ASSERT(DevOffsetInRange, dev_read_q |-> dev_offset_q < 4'(NumDevices), clk_i, rst_ni)
+  `SF_COVER(DemandAsked, demand_ask != '0, clk_i, rst_ni)
+  `SF_COVER(RebuildEnd, rebuild_end_q.valid, clk_i, rst_ni)
 
 endmodule

@@ -37,6 +37,9 @@ module sf_ras_bucket
   logic [NumChannels-1:0][              15:0] level;
   logic [NumChannels-1:0][              15:0] raised;
   logic [NumChannels-1:0][              15:0] leaking;
+  logic [NumChannels-1:0]                     at_threshold;
+  logic [           15:0]                     below_q;
+  logic                                       armed_q;
 
   always_comb begin
     bucket_d = bucket_q;
@@ -47,6 +50,10 @@ module sf_ras_bucket
                  + BucketIdxWidth'(dev_i[c]);
       level[c] = bucket_q[c][index[c]];
       raised[c] = (level[c] == '1) ? level[c] : level[c] + 1'b1;
+
+      // The increment and the threshold compare run side by side: one more count reaches
+      // the threshold exactly when the level is at least the registered threshold minus one
+      at_threshold[c] = armed_q && level[c] >= below_q;
       leaking[c] = bucket_q[c][leak_index_i];
 
       // A leak that meets a hit on the same bucket is skipped
@@ -54,7 +61,7 @@ module sf_ras_bucket
         bucket_d[c][leak_index_i] = leaking[c] - 1'b1;
       end
       if (hit_i[c]) begin
-        if (threshold_i != '0 && raised[c] >= threshold_i) begin
+        if (at_threshold[c]) begin
           bucket_d[c][index[c]] = '0;
           over_d[c]             = 1'b1;
         end else begin
@@ -70,7 +77,11 @@ module sf_ras_bucket
       over_q      <= '0;
       over_rank_q <= '0;
       over_dev_q  <= '0;
+      below_q     <= '0;
+      armed_q     <= 1'b0;
     end else begin
+      below_q     <= threshold_i - 1'b1;
+      armed_q     <= threshold_i != '0;
       bucket_q    <= bucket_d;
       over_q      <= over_d;
       over_rank_q <= rank_i;

@@ -32,30 +32,57 @@ module sf_ras_log
 
   logic                           pop;
   logic       [LogCountWidth-1:0] room;
+  logic       [              1:0] limit;
+  logic       [NumLogSources-1:0] first;
+  logic       [NumLogSources-1:0] second;
+  logic       [              1:0] pushes;
   logic       [              1:0] accepted;
+  logic       [    LostWidth-1:0] offered;
   logic       [    LostWidth-1:0] lost;
   log_entry_t [              1:0] write_entry;
   logic       [             16:0] overflow_sum;
 
-  assign pop = pop_i && count_q != '0;
+  assign pop   = pop_i && count_q != '0;
 
   // The entry popped in this cycle makes room only from the next one
+  assign room  = LogCountWidth'(ErrorLogDepth) - count_q;
+  assign limit = room >= LogCountWidth'(2'd2) ? 2'd2 : 2'(room);
+
+  // The first two sources that push, in priority order, are the candidates. Each source
+  // looks only at the pushes below it, so no chain runs across the sources.
   always_comb begin
-    room        = LogCountWidth'(ErrorLogDepth) - count_q;
-    accepted    = '0;
-    lost        = '0;
+    for (int unsigned s = 0; s < NumLogSources; s++) begin
+      logic [NumLogSources-1:0] below;
+      below     = push_i & ~({NumLogSources{1'b1}} << s);
+      first[s]  = push_i[s] && below == '0;
+      second[s] = push_i[s] && below != '0 && (below & (below - 1'b1)) == '0;
+    end
+    pushes = first != '0 ? (second != '0 ? 2'd2 : 2'd1) : 2'd0;
+    accepted = (pushes < limit) ? pushes : limit;
+
     write_entry = '0;
     for (int unsigned s = 0; s < NumLogSources; s++) begin
-      if (push_i[s]) begin
-        if (accepted != 2'd2 && LogCountWidth'(accepted) < room) begin
-          write_entry[accepted[0]] = entry_i[s];
-          accepted                 = accepted + 1'b1;
-          lost                     = lost + LostWidth'(events_i[s]) - 1'b1;
-        end else begin
-          lost = lost + LostWidth'(events_i[s]);
-        end
-      end
+      if (first[s]) write_entry[0] |= entry_i[s];
+      if (second[s]) write_entry[1] |= entry_i[s];
     end
+  end
+
+  // Every event offered is lost except the accepted entries. The sum is an adder tree.
+  logic [15:0][LostWidth-1:0] leaf;
+  logic [ 7:0][LostWidth-1:0] level1;
+  logic [ 3:0][LostWidth-1:0] level2;
+  logic [ 1:0][LostWidth-1:0] level3;
+
+  always_comb begin
+    leaf = '0;
+    for (int unsigned s = 0; s < NumLogSources; s++) begin
+      leaf[s] = push_i[s] ? LostWidth'(events_i[s]) : '0;
+    end
+    for (int unsigned i = 0; i < 8; i++) level1[i] = leaf[2*i] + leaf[2*i+1];
+    for (int unsigned i = 0; i < 4; i++) level2[i] = level1[2*i] + level1[2*i+1];
+    for (int unsigned i = 0; i < 2; i++) level3[i] = level2[2*i] + level2[2*i+1];
+    offered = level3[0] + level3[1];
+    lost    = offered - LostWidth'(accepted);
   end
 
   assign overflow_sum = {1'b0, overflow_q} + 17'(lost);
@@ -97,5 +124,6 @@ module sf_ras_log
   `SF_COVER(LogFull, count_q == LogCountWidth'(ErrorLogDepth), clk_i, rst_ni)
   `SF_COVER(TwoPushes, accepted == 2'd2, clk_i, rst_ni)
   `SF_COVER(ThirdLost, accepted == 2'd2 && lost != '0, clk_i, rst_ni)
+  `SF_ASSERT(AcceptedWithinRoom, LogCountWidth'(accepted) <= room, clk_i, rst_ni)
 
 endmodule

@@ -39,8 +39,9 @@ def pack_marks(marks):
     return value
 
 
-def pack_meta(tag_maint, tag_slot, addr, erase_mask, missing_mask):
-    return (tag_maint << 49) | (tag_slot << 42) | (m.addr_bits(addr) << 10) | (erase_mask << 5) | missing_mask
+def pack_meta(tag_maint, tag_kind, tag_slot, addr, erase_mask, missing_mask):
+    tag = (tag_maint << 9) | (tag_kind << 7) | tag_slot
+    return (tag << 42) | (m.addr_bits(addr) << 10) | (erase_mask << 5) | missing_mask
 
 
 def pack_bursts(bursts):
@@ -53,16 +54,24 @@ def pack_bursts(bursts):
 def pack_status(res):
     value = 0
     for w in range(m.NUM_CW):
-        value |= int(res.ue[w]) << (42 + w)
-        value |= int(res.corr[w]) << (34 + w)
-        value |= (res.corr_dev[w] if res.corr[w] else 0) << (2 + 4 * w)
-    value |= int(res.suspect) << 1
-    value |= int(len(res.marks) == 2)
+        value |= int(res.ue[w]) << (52 + w)
+        value |= int(res.corr[w]) << (44 + w)
+        value |= (res.corr_dev[w] if res.corr[w] else 0) << (12 + 4 * w)
+    value |= int(res.suspect) << 11
+    value |= int(len(res.marks) == 2) << 10
+    # Marks the decoder used, first one in the low field; an unused field reads zero
+    for k, dev in enumerate(res.marks):
+        value |= ((1 << 4) | dev) << (5 * k)
     return value
 
 
-def pack_event(maint, addr, event):
-    value = maint
+def read_source(maint, kind):
+    """SOURCE of the error log: host 0, patrol 1, demand 2, rebuild 3."""
+    return kind + 1 if maint else 0
+
+
+def pack_event(source, addr, event):
+    value = source
     value = (value << 32) | m.addr_bits(addr)
     field = 0
     for c in range(NUM_CH):
@@ -108,8 +117,8 @@ def no_marks():
 
 def random_tag():
     if rng.integers(4) == 0:
-        return 1, int(rng.integers(MDB_DEPTH))
-    return 0, int(rng.integers(128))
+        return 1, int(rng.integers(3)), int(rng.integers(MDB_DEPTH))
+    return 0, 0, int(rng.integers(128))
 
 
 def fail_device(burst, d, kind):
@@ -592,25 +601,26 @@ def main():
         stats[3] += int(event["mismatch"] and not event["unblamed"])
         stats[4] += int(event["unblamed"])
 
-        maint, slot = case.tag
-        meta = pack_meta(maint, slot, case.addr, case.erase, case.missing)
-        dec_stim.append(hexline((pack_marks(case.marks) << 3250) | (meta << 3200) |
-                                pack_bursts(case.bursts), 3450))
+        maint, kind, slot = case.tag
+        meta = pack_meta(maint, kind, slot, case.addr, case.erase, case.missing)
+        dec_stim.append(hexline((pack_marks(case.marks) << 3252) | (meta << 3200) |
+                                pack_bursts(case.bursts), 3452))
         status = 0
         syn = 0
         for ch in range(NUM_CH):
-            status |= pack_status(chans[ch]) << (50 * ch)
+            status |= pack_status(chans[ch]) << (60 * ch)
             for w in range(m.NUM_CW):
                 s1, s2 = chans[ch].syndromes[w]
                 syn |= ((s2 << 8) | s1) << (16 * (ch * m.NUM_CW + w))
         out_data = pack_bursts([chans[ch].out for ch in range(NUM_CH)])
-        dec_exp.append(hexline((status << 3200) | out_data, 3450))
+        dec_exp.append(hexline((status << 3200) | out_data, 3500))
         syn_exp.append(hexline(syn, 640))
         record = (maint << 7) | slot
         record = (record << 1) | int(ue)
-        record = (record << 81) | pack_event(maint, case.addr, event)
+        record = (record << 1) | int(event["mismatch"] or any(event["suspect"]))
+        record = (record << 82) | pack_event(read_source(maint, kind), case.addr, event)
         record = (record << 2048) | m.line_to_int(line)
-        raim_exp.append(hexline(record, 2138))
+        raim_exp.append(hexline(record, 2140))
         names.append(case.category)
 
     files = {"enc_stim.hex": enc_stim, "enc_exp.hex": enc_exp, "dec_stim.hex": dec_stim,

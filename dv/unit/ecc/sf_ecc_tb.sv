@@ -17,7 +17,7 @@ module sf_ecc_tb;
   localparam int unsigned DecExpWidth = NumChannels * StatusWidth + DataWidth;
   localparam int unsigned SynWidth = NumChannels * NumCodewords * 16;
   localparam int unsigned EventWidth = $bits(dec_event_t);
-  localparam int unsigned RaimExpWidth = 1 + 7 + 1 + EventWidth + LineWidth;
+  localparam int unsigned RaimExpWidth = 1 + 7 + 1 + 1 + EventWidth + LineWidth;
   localparam int unsigned TrialBatch = 64;
   localparam int unsigned MaxReports = 20;
 
@@ -53,6 +53,7 @@ module sf_ecc_tb;
   logic         [MdbIdxWidth-1:0]                    mdb_wr_slot;
   logic         [  LineWidth-1:0]                    mdb_wr_data;
   logic                                              mdb_wr_ue;
+  logic                                              mdb_wr_mismatch;
   logic                                              event_valid;
   dec_event_t                                        dec_event;
 
@@ -76,6 +77,7 @@ module sf_ecc_tb;
       .mdb_wr_slot_o  (mdb_wr_slot),
       .mdb_wr_data_o  (mdb_wr_data),
       .mdb_wr_ue_o    (mdb_wr_ue),
+      .mdb_wr_mismatch_o(mdb_wr_mismatch),
       .event_valid_o  (event_valid),
       .event_o        (dec_event)
   );
@@ -255,7 +257,16 @@ module sf_ecc_tb;
           raim_errors++;
           report($sformatf("raim route stripe %0d", raim_seen));
         end
-        if (slverr !== expected[LineWidth+EventWidth]) begin
+        if (maint && mdb_wr_mismatch !== expected[LineWidth+EventWidth]) begin
+          raim_errors++;
+          report($sformatf(
+                 "raim parity check stripe %0d (%s): mismatch %0b",
+                 raim_seen,
+                 dec_name[raim_seen],
+                 mdb_wr_mismatch
+                 ));
+        end
+        if (slverr !== expected[LineWidth+EventWidth+1]) begin
           raim_errors++;
           report($sformatf(
                  "raim response stripe %0d (%s): slverr %0b", raim_seen, dec_name[raim_seen], slverr
