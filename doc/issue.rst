@@ -44,13 +44,52 @@ The replay buffer has 64 entries, one per issue cycle (the cycle number
 modulo 64). An entry holds the scheduler's column command (with its entry and
 data slot), its row command and a flag for a player command, so both slots of
 a cycle cost one write. The payload sits in an ``sf_ram_1r1w``, the source
-flags in flops.
+flags in flops, and the entries of WRs in a small flop array beside them.
 
-A command that appeared on the PHY in cycle t retires in cycle
-``t + alert_window``: a column command on ``col_retire_valid_o`` with its
-entry, a row command on ``row_retire_o`` (``ROW_NOP`` when none). Player
-commands retire silently. Because the retire pointer trails the write pointer
-by a fixed distance, this works for ``alert_window`` from 1 to 63.
+Retirement depends on the command kind, so there are three lanes, and all
+three can retire in the same cycle:
+
+============ ============================================ =========================
+Lane         Commands and cycle                           Output
+============ ============================================ =========================
+write        WR, ``t + alert_window``                     ``wr_retire_valid_o``,
+                                                          ``wr_retire_o``
+CA           row commands and player commands other       ``row_retire_o``,
+             than reads, ``t + ca_window``                ``player_retire_o``
+read         RD and MRR in PHY order, see below           ``rd_retire_valid_o``,
+                                                          ``rd_retire_o``,
+                                                          ``exp_retire_o``
+============ ============================================ =========================
+
+The write and CA lanes trail the write pointer by a fixed distance, and the
+CA lane reads the RAM for the row command. A player MRR retires on the read
+lane and pulses ``player_retire_o`` and ``exp_retire_o`` but not
+``rd_retire_valid_o``.
+
+Read order
+----------
+
+sf_issue_read_order keeps the reads. Each WR puts its line into a 32-slot
+ring indexed by its PHY cycle, and a scheduler RD compares its line with all
+32 slots in the cycle it is presented. The next cycle finds the youngest
+match by scanning the slots downward from the RD's own cycle, and the cycle
+after computes the ready cycle
+
+``t + max(ca_window, alert_window - d)``,
+
+where d is the distance in cycles to the youngest matching WR (no match
+counts as ``ca_window``). A match older than ``alert_window`` has retired, and
+the formula gives ``ca_window`` for it, so we never clear the ring except when
+a retry sweeps. The read then goes into a 64-entry FIFO, and the head retires
+in the first cycle at or after its ready cycle with no alert and no retry.
+So reads retire in PHY order, one per cycle, and a read held by a write holds
+the reads behind it. Thirty-two slots are enough because ``alert_window`` is
+at most 32, and the two pipeline stages are free because ``ca_window`` is at
+least 2.
+
+For example, with ``ca_window`` 12 and ``alert_window`` 24, a WR to line L in
+cycle 100, a RD to L in 104 and a RD to line M in 105 retire in cycles 124,
+124 and 125.
 
 Write data
 ----------
@@ -80,9 +119,10 @@ Expected reads
 --------------
 
 Every RD reaching the PHY sends a record on ``exp_valid_o`` in the same
-cycle. Its tag is ``{maint, slot}`` of the command, ``expect_mask`` holds the
-channels in service, and ``erase_mask`` holds the REBUILDING channel when
-``walk_active_i`` is set and ``walk_pos(addr) >= watermark_i``.
+cycle. Its tag is ``{maint, kind, slot}`` of the command, ``expect_mask``
+holds the channels in service, and ``erase_mask`` holds the REBUILDING channel
+when ``walk_active_i`` is set and ``walk_pos(addr) >= watermark_i``. The read
+lane pulses ``exp_retire_o`` one cycle after each read retires.
 
 Alert retry
 -----------
@@ -90,25 +130,29 @@ Alert retry
 Any alert of a channel that is not killed starts a retry in the cycle it is
 seen (cycle a):
 
-1. Retirement stops in cycle a, so the command that would have retired then
-   stays in the window. Scheduler commands presented in cycles a and a+1 are
-   dropped and returned at once on the requeue ports (ACT and PRE are just
-   dropped). ``pick_stop_o`` is high from a+1, and nothing reaches the PHY
-   after cycle a.
-2. In cycle a+1 we send a hold mark to sf_align (below). We then wait until
-   cycle ``a + max(alert_window, rd_lat_max) + 4``, when every alert and every
-   read burst of the window has arrived and every retired read has left
-   sf_align.
-3. ``align_flush_o`` is pulsed and the replay buffer is swept, oldest entry
-   first, one per cycle (65 cycles). Column entries go back on
-   ``col_requeue_*``, REF, RFM and power-state commands on
-   ``row_requeue_o``. ``player_rewind_o`` pulses once at the end if a player
-   command was in the window.
+1. Retirement stops in cycle a on all three lanes, so nothing due in cycle a
+   retires. Scheduler commands presented in cycles a and a+1 are dropped and
+   returned at once on the requeue ports (ACT and PRE are just dropped).
+   ``pick_stop_o`` is high from a+1, and nothing reaches the PHY after cycle
+   a. We then wait until cycle ``a + max(alert_window, rd_lat_max) + 4``,
+   which is at least ``alert_window`` after the alert rose and after the last
+   command, and ``rd_lat_max`` after the last read.
+2. We wait until sf_align has released every retired read
+   (``align_retired_i`` low), which takes a few cycles only when several
+   retired reads are still queued.
+3. ``align_flush_o`` is pulsed, the read-order FIFO and the line ring are
+   cleared, and the replay buffer is swept, oldest entry first, one per cycle
+   (65 cycles). Column entries go back on ``col_requeue_*``, REF, RFM and
+   power-state commands on ``row_requeue_o``. ``player_rewind_o`` pulses once
+   at the end if a player command was in the window.
 4. A PREab goes to each rank that has had an ACT since its last PREab, REFab
-   or RFMab and is not in power-down or self-refresh, one per cycle on the
-   channels in service. ``banks_closed_o`` is high in the cycle the last one
-   appears on the PHY, and picking resumes. The scheduler counts tRP from
-   that cycle.
+   or RFMab and is not in power-down or self-refresh, at most one per cycle on
+   the channels in service, each once ``close_ok_i`` of its rank is set. The
+   scheduler sets ``close_ok_i`` when every bank counter of the rank has run
+   out (tRAS, tRTP, tWR, tRC, tRP, tRFCsb, tRFMsb and pending
+   auto-precharges) and the rank counters for tRFC, tRFM, tXP, tXS and tPPD
+   have too. ``banks_closed_o`` is high in the cycle the last one appears on
+   the PHY, and picking resumes. The scheduler counts tRP from that cycle.
 
 ``alert_retry_o`` pulses in cycle a+1 for the channels whose alert started the
 retry. At the end of a retry each channel whose alert is still high adds one
@@ -133,26 +177,26 @@ reads. A burst that finds the FIFO empty is dropped and reported on
 ``orphan_o``. A killed channel is never expected, so everything it returns is
 an orphan.
 
-The head record leaves when it has retired and all its expected channels have
-data, or at its deadline with the late channels in ``missing_mask``. A leaving
-record reads all five burst buffers at its index, and channels without data
-read as zero. For a read issued in cycle t the stripe is on
-``stripe_valid_o`` in cycle
+The issue stage retires reads in the order of the records, so the retired
+records are always the oldest ones, and sf_align only counts them
+(``retire_i`` adds one, a release takes one). The head record leaves when it
+has retired and all its expected channels have data, or when it has retired
+and ``rd_lat_max`` cycles have passed since issue, with the late channels in
+``missing_mask``. A leaving record reads all five burst buffers at its index,
+and channels without data read as zero. For a read issued in cycle t that
+retires in cycle t + r, the stripe is on ``stripe_valid_o`` in cycle
 
-``t + max(alert_window + 2, max over expected c of rd_lat[c] + 2)``
+``t + max(r, max over expected c of rd_lat[c]) + 2``
 
-or, with a channel missing, ``t + max(alert_window, rd_lat_max) + 2``. Stripes
-leave in issue order, one per cycle at most. An MRR record leaves the same way
-on ``mrr_valid_o`` with bits 7:0 of each channel's burst.
+or, with a channel missing, ``t + max(r, rd_lat_max) + 2``. Stripes leave in
+issue order, one per cycle at most. An MRR record leaves the same way on
+``mrr_valid_o`` with bits 7:0 of each channel's burst. The retirement pulse
+is bypassed into the release decision, so a read whose data is already in
+leaves two cycles after it retires.
 
-The two extra cycles are the burst buffer write and read. The retire rule
-waits one cycle past retirement so that a hold mark can still stop the read
-that retires in the alert cycle.
-
-A hold mark is a record with an empty ``expect_mask`` that is not an MRR. From
-then on only reads that had retired before the alert may leave, and the others
-stay until ``flush_i``, which drops every record and burst held. Data arriving
-while ``flush_i`` is high is dropped without an orphan report.
+Unretired records stay until ``flush_i``, which drops every record and burst
+held. Data arriving while ``flush_i`` is high is dropped without an orphan
+report. ``retired_o`` tells the retry that retired records are still queued.
 
 Unit bench
 ==========
@@ -169,21 +213,31 @@ Phase                    Case
 wrdata_min_latency       back-to-back WRs at ``wrdata_lat`` 3
 wrdata_max_latency       back-to-back WRs at 31, then random RD and WR
 align_skew               per-channel ``rd_lat`` from 1 to 24
+align_retire_limited     ``ca_window`` 12 above ``rd_lat`` 10, reads spaced
+                         apart
 align_full_queue         a read every cycle, ``alert_window`` and
-                         ``rd_lat_max`` 63
+                         ``ca_window`` 32, ``rd_lat_max`` 63
 align_killed_and_silent  killed channel returning garbage, silent channel
 align_late_data          bursts one and four cycles past the deadline
 erase_above_watermark    REBUILDING channel with a walk in progress
 retry_long_window        random alerts, ``alert_window`` above ``rd_lat_max``
 retry_short_window       random alerts, reads retiring before their data
+read_held_by_write       reads held by writes to their line (three lines),
+                         ``ca_window`` 4
+retry_held_reads         random alerts among reads held by writes
+retry_window_floors      ``alert_window`` 12, ``ca_window`` 2, ``rd_lat`` 40
+                         at ``rd_lat_max``, alerts among held reads
 retry_stuck_alert        stuck alert until ``alert_stuck_o``, then kill
 player_commands          MRR and MRW to an isolated channel and to the
                          channels in service under traffic
 ======================== ====================================================
 
-In the retry phases every column command must come back exactly once, by
-retirement or requeue, commands of the window must not retire, and reads of
-the window must never leave sf_align.
+The bench computes the retirement cycle of every read from the rules above
+and checks each lane every cycle. In the retry phases every column command
+must come back exactly once, by retirement or requeue, commands due at or
+after the alert must not retire, reads that had not retired must never leave
+sf_align, and no recovery PREab may appear unless ``close_ok_i`` of its rank
+was set (the bench drives it at random).
 
 Not covered yet
 ===============

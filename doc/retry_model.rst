@@ -20,10 +20,14 @@ channels in service. Two host writes, two host reads and one walk step (a
 walk read and its write-back under the dirty check) arrive in any order and
 issue in any order their blockers allow. Any one command can hit one fault, a
 CA-parity error (the channel drops it and everything after it until the
-retry) or a write-CRC error (the channel drops that write). Commands retire in
-issue order, a command issued at or after the fault cannot retire before the
-retry, and the retry returns every unretired command. The line either held
-data before the rebuild or was never written.
+retry) or a write-CRC error (the channel drops that write). A write cannot
+retire while any fault at or before it is unseen. Any other command only has
+to wait for a CA-parity fault, because its own window is the shorter CA-parity
+window, which a write-CRC alert of an older write can outlast. Writes retire
+in issue order, a read retires only after every older write and every older
+read, and otherwise retirement is free, so reads pass writes. The retry
+returns every unretired command. The line either held data before the
+rebuild or was never written.
 
 A message that its receiver does not expect in its state is an error (read
 data for an entry that is not issued, a walk read result with no conflict
@@ -50,12 +54,17 @@ read R arriving at any cycle after W and waiting for it), one owed REF and the
 bank's RAA count, which forces a REF at RAA.MMT. The scheduler picks in two
 registered stages and may pick any ready entry and postpone an owed REF. The
 issue stage drives the PHY one cycle after the scheduler presents a command.
-Every command enters the replay buffer and retires ``alert_window`` cycles
-after it reached the PHY. The retry runs the four steps of the specification,
+Every command enters the replay buffer. A WR retires ``alert_window`` cycles
+after it reached the PHY, and every other command ``ca_window`` cycles after,
+except that a read also waits for every older unretired WR and every older
+read. The retry runs the four steps of the specification,
 counts stuck alerts and kills at the limit. The DIMMs keep bank state, the
 line and an RAA count, and a CA-parity fault drops commands and closes the
 bank until the alert pulse ends. Alert delay and pulse width are free within
-the specification's limits, scaled to ``alert_window = 3``.
+the specification's limits (a CA-parity alert within ``ca_window``, a write-CRC
+alert within ``alert_window``), scaled to ``alert_window = 4`` and
+``ca_window = 1``. Four and one is the smallest pair at which read O, picked
+right after W, can retire before the latest write-CRC alert of W arrives.
 
 Three scenarios start the model: one transient fault on any command, a stuck
 alert on channel 1, and a stuck alert on channel 1 while channel 0 is already
@@ -71,8 +80,16 @@ What we had to decide
 Writing the models forced these decisions, which are now rules of the
 interface specification.
 
-* Read data leaves sf_align only after the read has retired. The deadline
-  for a missing channel is ``max(rd_lat_max, alert_window)``.
+* Read data leaves sf_align only after the read has retired. A retired read
+  with a channel missing leaves at ``rd_lat_max`` after issue, or at once if
+  it retired later than that.
+* Only a WR waits for the write-CRC window. Every other command retires after
+  the CA-parity window, and a read waits in addition for every older
+  unretired WR of its line, whatever the queue order of the two (RW-1 of the
+  design review). Without that rule both models return a torn stripe.
+* Reads retire in issue order among reads. The models do not need it, since
+  they have no aligner queue, but sf_align releases stripes in issue order,
+  so a retired read behind an unretired one would wait for the flush (RW-2).
 * Host and maintenance writes count alike as blockers. A host write that
   arrives after a walk write-back was queued waits for it.
 * The dirty check covers host writes enqueued from the walk read's enqueue up
@@ -90,7 +107,9 @@ interface specification.
 * Retirement stops while a retry runs. Step 1 waits ``alert_window`` cycles
   after the last command that reached the PHY. Counting from the stop
   instead passed as well, because step 3 returns every unretired command
-  anyway, but we kept the stricter rule.
+  anyway, but we kept the stricter rule. The specification also counts from
+  the alert's rise and adds ``rd_lat_max`` after the last read, which the
+  models cannot see (RW-3 and RW-4).
 * A refresh counts as sent when it issues and is owed again when a retry
   returns it, and RAA reductions apply only at retirement.
 * A channel whose alert sticks is killed at the retry limit even with another
@@ -107,9 +126,14 @@ longer than 300 s.
 =========== =========== ============= ====== ========
 Model       States      Rules fired   Time   Result
 =========== =========== ============= ====== ========
-replay_msgs 829,120     2,119,350     41 s   no error
-issue_pipe  6,536       11,181        9 s    no error
+replay_msgs 979,288     2,604,262     276 s  no error
+issue_pipe  4,147       7,125         49 s   no error
 =========== =========== ============= ====== ========
+
+These times were taken on a build machine shared with other jobs (load about
+30 on eight cores). replay_msgs ran in about 40 s on an idle machine before
+reads were allowed to pass writes, so it is close to the 300 s limit only
+under load.
 
 Counterexamples
 ===============
@@ -133,7 +157,19 @@ CE-4  issue_pipe   REDUCE_AT_RETIRE               a REF dropped on one channel, 
 CE-5  issue_pipe   STUCK_KILL_ALWAYS              liveness fails, the group retries        test_stuck_alert_second
                                                   forever
 CE-6  issue_pipe   REPLAYED_WRITES_FIRST          torn stripe at cycle level               test_alert_torn_line
+CE-7  issue_pipe   READ_WAITS_FOR_WRITE           read O, accepted before W, is picked     test_rw1_older_read
+                                                  right after W. W fails its CRC check on
+                                                  one channel with the alert at the end
+                                                  of ``alert_window``, and O retires at
+                                                  ``ca_window`` with a torn stripe
+CE-8  replay_msgs  READ_WAITS_FOR_WRITE           a read waiting only for W's issue        test_rw1_older_read
+                                                  retires before W's write-CRC alert and
+                                                  returns SLVERR for a written line
 ===== ============ ============================== ======================================= ============================
+
+In the unit bench of the issue stage, the phases read_held_by_write,
+retry_held_reads and retry_window_floors check the retirement cycle of every
+read against the same rules, with alerts among reads held by writes.
 
 CE-2 was a fault in the reviewed architecture. A read accepted before a write
 to the same line does not wait for it, so after a retry it could read a
@@ -156,8 +192,12 @@ What the models leave out
   not checked.
 * DRAM timing, refresh intervals, power states, marks, buckets and the init
   list are not modeled. Power-state resends are covered by test_power_alert.
-* issue_pipe scales ``alert_window`` to 3 cycles and the retry limit to 2,
-  and has no read latency beyond one cycle, so data of a retired read has
-  always arrived by step 2.
+* issue_pipe scales ``alert_window`` to 4 cycles, ``ca_window`` to 1 and the
+  retry limit to 2, and has no read latency beyond one cycle, so data of a
+  retired read has always arrived by step 2. The ``rd_lat_max`` part of
+  step 1 (RW-3) and the order of stripes in sf_align (RW-2) are covered by
+  the issue unit bench and the top-level alert tests instead.
+* Reads retire at most one per cycle in the design. The models let any
+  number retire in one cycle, which allows more orders, not fewer.
 * replay_msgs has no clock, so latencies and the quiet windows of
   power-state commands are out of its reach.

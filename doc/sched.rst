@@ -26,8 +26,13 @@ older than a maintenance write-back. An entry is eligible once its blocker has
 been picked, becomes blocked again if the blocker is returned by a retry, and
 drops the blocker when it retires.
 
-Entries stay allocated until ``col_retire_i`` names them, ``alert_window``
-cycles after issue. ``col_requeue_i`` makes an issued entry pending again with
+Entries stay allocated until their command retires. The issue stage has a
+read lane (``rd_retire_valid_i``, ``rd_retire_i``) and a write lane
+(``wr_retire_valid_i``, ``wr_retire_i``), and both can name an entry in the
+same cycle, so a read entry usually leaves ``ca_window`` cycles after issue
+and a write entry ``alert_window`` cycles after. Write retirements also free
+the write buffer slot and go to the maintenance unit for the dirty check and
+step completion. ``col_requeue_i`` makes an issued entry pending again with
 its original age.
 
 A write returned by a retry may have reached some channels and not others, and
@@ -134,6 +139,10 @@ command is picked. ``banks_closed_i`` marks the banks of every rank that is not
 in power-down or self-refresh closed, and treats that moment as their PRE.
 ``pick_stop_i`` in cycle n gives NOP slots from cycle n+1, and the pick resumes
 one cycle after the stop, the recovery close and the last requeue have ended.
+``close_ok_o`` tells the issue stage, per rank, that its recovery PREab may go
+out. It is set when every bank counter of the rank and its tRFC, tRFM, tXP,
+tXS and tPPD counters have run out, whether we think the bank open or closed,
+because a returned command may have left the DIMM in another state.
 
 Maintenance
 ===========
@@ -203,8 +212,9 @@ Testbench
 =========
 
 The unit testbench in ``dv/unit/sched`` drives ``sf_sched`` and ``sf_refresh``
-together. It models the issue stage (retirement ``alert_window`` cycles after
-the command, and a retry that stops the pick, returns every command in the
+together. It models the issue stage (WRs retire ``alert_window`` cycles after
+the command and everything else ``ca_window`` after, reads and writes out of
+order with each other and both in one cycle when due, and a retry that stops the pick, returns every command in the
 window and closes the banks), the data path of maintenance steps (the line is
 written some cycles after the read retires, one in eight uncorrectable) and the
 host buffers. A timing checker written from the timing table of the

@@ -1,16 +1,19 @@
 -- Issue pipeline of one group, cycle by cycle, with replay, retry and kill
 
 const
-  ALERT_WINDOW: 3;
+  ALERT_WINDOW: 4;     -- write-CRC window, WR retirement
+  CA_WINDOW:    1;     -- CA-parity window, every other command
   RETRY_LIMIT:  2;
   RAA_MAX:      2;     -- RAA.MMT; REF subtracts all of it
   REPLAY_DEPTH: 2 * (ALERT_WINDOW + 1);
 
-  -- Design choices under test. The specification sets all three to true.
+  -- Design choices under test. The specification sets all of them to true.
   WAIT_FROM_LAST_COMMAND: true;   -- false counts step 1 from the stop
   REDUCE_AT_RETIRE:       true;   -- false applies REF reductions at issue
   STUCK_KILL_ALWAYS:      true;   -- false keeps a stuck channel when another is killed
   REPLAYED_WRITES_FIRST:  true;   -- false lets a read pass a write that a retry returned
+  READ_WAITS_FOR_WRITE:   true;   -- false retires a read issued after an unretired WR at CA_WINDOW
+  READS_IN_ORDER:         true;   -- false lets a read retire ahead of an older read
 
 type
   channel_t:  0..1;
@@ -134,15 +137,45 @@ begin
   replay_count := replay_count + 1;
 end;
 
-procedure drop_head();
+procedure drop_at(at: slot_t);
 begin
   for i: slot_t do
-    if i + 1 < replay_count then
+    if i >= at & i + 1 < replay_count then
       replay[i] := replay[i + 1];
     end;
   end;
   replay_count := replay_count - 1;
   undefine replay[replay_count];
+end;
+
+function is_read_rec(i: slot_t): boolean;
+begin
+  return replay[i].kind = K_COL & replay[i].entry != W;
+end;
+
+-- A command retires once its window has passed; a read also waits for every older WR (all
+-- commands here are to one line) and for every older read
+function may_retire(at: slot_t): boolean;
+begin
+  if replay[at].kind = K_COL & replay[at].entry = W then
+    return replay[at].age >= ALERT_WINDOW;
+  end;
+  if replay[at].age < CA_WINDOW then
+    return false;
+  end;
+  if is_read_rec(at) then
+    for i: slot_t do
+      if i < at then
+        if READ_WAITS_FOR_WRITE & replay[i].kind = K_COL & replay[i].entry = W then
+          return false;
+        end;
+        if READS_IN_ORDER & is_read_rec(i) then
+          return false;
+        end;
+      end;
+    end;
+  end;
+  return true;
 end;
 
 -- DIMM side: one command on one channel
@@ -222,12 +255,12 @@ begin
   replay_count := 0;
 end;
 
-procedure retire_one();
+procedure retire_at(at: slot_t);
 var e: entry_t;
 begin
-  switch replay[0].kind
+  switch replay[at].kind
   case K_COL:
-    e := replay[0].entry;
+    e := replay[at].entry;
     if entry_st[e] != E_ISSUED then
       error "retire of an entry that is not issued";
     end;
@@ -275,7 +308,7 @@ begin
     undefine ref_reached;
   case K_ACT:
   end;
-  drop_head();
+  drop_at(at);
 end;
 
 -- One clock cycle
@@ -290,11 +323,12 @@ ruleset fault: fault_t; target: channel_t; delay: 1..ALERT_WINDOW; width: 1..3;
     | (fault != F_NONE & faults_left > 0 & !killed[target]
        & (phy_row != ROW_NOP | phy_col != NO_ENT)
        & (fault != F_CRC | phy_col = W_ENT)
-       & (fault != F_CA | width >= 2)))
+       & (fault != F_CA | (width >= 2 & delay <= CA_WINDOW))))
   ==>
   var stop: boolean;
       ended: boolean;
       cmd_on_phy: boolean;
+      at: count_t;
   begin
     -- DIMMs execute this cycle's PHY slots
     cmd_on_phy := phy_row != ROW_NOP | phy_col != NO_ENT;
@@ -344,8 +378,14 @@ ruleset fault: fault_t; target: channel_t; delay: 1..ALERT_WINDOW; width: 1..3;
         quiet := 0;
         stop := true;
       else
-        while replay_count > 0 & replay[0].age = ALERT_WINDOW do
-          retire_one();
+        -- Oldest first, so a read can retire in the cycle of the WR it waited for
+        at := 0;
+        while at < replay_count do
+          if may_retire(at) then
+            retire_at(at);
+          else
+            at := at + 1;
+          end;
         end;
       end;
     case RS_WAIT:

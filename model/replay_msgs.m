@@ -20,6 +20,8 @@ const
   RELEASE_AT_RETIRE:    true;   -- false lets sf_align release on data arrival
   HOST_WAITS_FOR_MAINT: true;   -- false lets a host write pass a queued walk write
   REPLAYED_WRITES_FIRST: true;  -- false lets a read pass a write that a retry returned
+  READ_WAITS_FOR_WRITE: true;   -- false retires a read after the CA window alone
+  READS_IN_ORDER:       true;   -- false lets a read retire ahead of an older read
 
 type
   entry_t:     0..NUM_ENTRIES - 1;
@@ -39,6 +41,7 @@ type
     sample:   array [channel_t] of value_t; -- reads: burst each channel returned
     reached:  array [channel_t] of boolean; -- this issue executed on the channel
     covered:  boolean;                      -- issued at or after an unseen fault
+    covered_ca: boolean;                    -- issued at or after an unseen CA-parity fault
     after_walk_read: boolean;               -- host writes: enqueued after the walk read
     answered: boolean;                      -- reads: data has left the aligner
     replayed: boolean;                      -- writes: returned by a retry, not yet reissued
@@ -54,6 +57,7 @@ var
   window:       array [count_t] of entry_t;
   window_count: count_t;
   alert_owed:   boolean;
+  ca_owed:      boolean;        -- the fault owed is a CA-parity error
   blocked:      array [channel_t] of boolean;
   faults_left:  0..1;
   conflict:     boolean;
@@ -121,6 +125,7 @@ begin
   undefine entries[e].sample;
   undefine entries[e].reached;
   undefine entries[e].covered;
+  undefine entries[e].covered_ca;
 end;
 
 procedure idle_entry(e: entry_t);
@@ -213,15 +218,15 @@ begin
   end;
 end;
 
-procedure retire_head();
+procedure retire_at(at: count_t);
 var e: entry_t;
 begin
-  if window_count = 0 then
-    error "retire with an empty replay window";
+  if at >= window_count then
+    error "retire outside the replay window";
   end;
-  e := window[0];
+  e := window[at];
   for i: count_t do
-    if i + 1 < window_count then
+    if i >= at & i + 1 < window_count then
       window[i] := window[i + 1];
     end;
   end;
@@ -231,7 +236,7 @@ begin
   if entries[e].st != E_ISSUED then
     error "retire of an entry that is not issued";
   end;
-  if entries[e].covered then
+  if entries[e].covered_ca | (is_write(e) & entries[e].covered) then
     error "retire of a command whose alert has not been seen";
   end;
 
@@ -280,6 +285,7 @@ begin
   end;
   window_count := 0;
   alert_owed := false;
+  ca_owed := false;
   for ch: channel_t do
     blocked[ch] := false;
   end;
@@ -348,6 +354,7 @@ ruleset e: entry_t; fault: fault_t; target: channel_t do
   begin
     entries[e].st := E_ISSUED;
     entries[e].covered := alert_owed;
+    entries[e].covered_ca := ca_owed;
     if is_write(e) then
       entries[e].replayed := false;
     end;
@@ -360,6 +367,8 @@ ruleset e: entry_t; fault: fault_t; target: channel_t do
       entries[e].covered := true;
       if fault = F_CA then
         blocked[target] := true;
+        ca_owed := true;
+        entries[e].covered_ca := true;
       end;
     end;
 
@@ -389,19 +398,43 @@ ruleset e: entry_t; fault: fault_t; target: channel_t do
   end;
 end;
 
-function head_can_retire(): boolean;
+-- A WR retires after the write-CRC window, so every alert it can cause has been seen. Any
+-- other command retires after the CA-parity window, which a write-CRC alert of an older WR can
+-- outlast. Writes retire in issue order; reads wait for older writes and older reads.
+function can_retire(at: count_t): boolean;
+var e: entry_t;
 begin
-  if window_count = 0 then
+  if at >= window_count then
     return false;
   end;
-  return !entries[window[0]].covered;
+  e := window[at];
+  if is_write(e) then
+    if entries[e].covered then
+      return false;
+    end;
+  elsif entries[e].covered_ca then
+    return false;
+  end;
+  for i: count_t do
+    if i < at then
+      if is_write(window[i]) & (is_write(e) | READ_WAITS_FOR_WRITE) then
+        return false;
+      end;
+      if !is_write(window[i]) & !is_write(e) & READS_IN_ORDER then
+        return false;
+      end;
+    end;
+  end;
+  return true;
 end;
 
-rule "retire"
-  head_can_retire()
-==>
-begin
-  retire_head();
+ruleset at: count_t do
+  rule "retire"
+    can_retire(at)
+  ==>
+  begin
+    retire_at(at);
+  end;
 end;
 
 rule "alert seen, retry"
@@ -445,6 +478,7 @@ begin
   end;
   window_count := 0;
   alert_owed := false;
+  ca_owed := false;
   blocked[CH_H] := false;
   blocked[CH_C] := false;
   faults_left := 1;

@@ -1,8 +1,10 @@
 // Per-channel read deskew into one stripe.
 // Every RD or MRR leaves a record in an issue-ordered queue of 64, and each channel files its
-// bursts under the record index they belong to. The oldest record leaves once it has retired and
-// all its expected channels have data, or at its deadline with the late channels marked missing.
-// Leaving records read all five burst buffers at their index, so a stripe needs one read per cycle.
+// bursts under the record index they belong to. The issue stage retires reads in the same order,
+// so the retired records are always the oldest ones. The oldest record leaves once it has retired
+// and all its expected channels have data, or once retired and past its deadline with the late
+// channels marked missing. Leaving records read all five burst buffers at their index, so a stripe
+// needs one read per cycle.
 `include "sf_assert.svh"
 
 module sf_align
@@ -13,9 +15,11 @@ module sf_align
     input phy_cfg_t                      phy_cfg_i,
     input chan_state_e [NumChannels-1:0] chan_state_i,
 
-    input logic    exp_valid_i,
-    input exp_rd_t exp_i,
-    input logic    flush_i,
+    input  logic    exp_valid_i,
+    input  exp_rd_t exp_i,
+    input  logic    retire_i,
+    output logic    retired_o,
+    input  logic    flush_i,
 
     input logic [NumChannels-1:0]                 phy_rddata_valid_i,
     input logic [NumChannels-1:0][BurstWidth-1:0] phy_rddata_i,
@@ -43,7 +47,8 @@ module sf_align
   // Kills reach us through the expect mask of each record, and the write and retry settings
   // belong to the issue stage
   logic unused_inputs;
-  assign unused_inputs = ^{chan_state_i, phy_cfg_i.wrdata_lat, phy_cfg_i.retry_limit};
+  assign unused_inputs = ^{chan_state_i, phy_cfg_i.wrdata_lat, phy_cfg_i.retry_limit,
+                           phy_cfg_i.alert_window, phy_cfg_i.ca_window};
 
   // Cycle stamp
   logic [StampWidth-1:0] now_q;
@@ -56,21 +61,10 @@ module sf_align
     end
   end
 
-  // Release limits
-  logic [StampWidth-1:0] retire_age;
+  // A retired read whose data is not all in by rd_lat_max after issue leaves without it
   logic [StampWidth-1:0] deadline_age;
 
-  // A read that appeared in cycle t retires in t + alert_window, and an alert in that very cycle
-  // reaches us as a hold mark one cycle later, so we decide no earlier than t + alert_window + 1
-  assign retire_age = StampWidth'(phy_cfg_i.alert_window) + 1'b1;
-
-  always_comb begin
-    if ({1'b0, phy_cfg_i.rd_lat_max} + 7'd1 > {1'b0, phy_cfg_i.alert_window}) begin
-      deadline_age = StampWidth'(phy_cfg_i.rd_lat_max) + 1'b1;
-    end else begin
-      deadline_age = retire_age;
-    end
-  end
+  assign deadline_age = StampWidth'(phy_cfg_i.rd_lat_max) + 1'b1;
 
   // Record queue
   record_t [   RecordDepth-1:0]                  record_q;
@@ -79,23 +73,14 @@ module sf_align
   logic    [RecordIdxWidth-1:0]                  head_q;
   logic    [RecordIdxWidth-1:0]                  tail_q;
   logic    [  RecordIdxWidth:0]                  count_q;
+  logic    [  RecordIdxWidth:0]                  retired_q;
   logic                                          push;
   logic                                          full;
   logic                                          empty;
 
-  // Hold mark from the issue stage: an empty record that is not an MRR
-  logic                                          hold_mark;
-  logic                                          hold_q;
-  logic    [    StampWidth-1:0]                  hold_stamp_q;
-  logic                                          hold;
-  logic    [    StampWidth-1:0]                  hold_stamp;
-
-  assign hold_mark  = exp_valid_i && !exp_i.mrr && (exp_i.expect_mask == '0);
-  assign hold       = hold_q || hold_mark;
-  assign hold_stamp = hold_q ? hold_stamp_q : now_q;
-  assign push       = exp_valid_i && !hold_mark && !flush_i;
-  assign full       = (count_q == (RecordIdxWidth + 1)'(RecordDepth));
-  assign empty      = (count_q == '0);
+  assign push  = exp_valid_i && !flush_i;
+  assign full  = (count_q == (RecordIdxWidth + 1)'(RecordDepth));
+  assign empty = (count_q == '0);
 
   // Channels
   logic [NumChannels-1:0]                     match;
@@ -133,24 +118,18 @@ module sf_align
   logic    [ StampWidth-1:0] head_age;
   logic                      head_complete;
   logic                      head_retired;
-  logic    [ StampWidth-1:0] head_hold_age;
 
   assign head          = record_q[head_q];
   assign head_got      = got_q[head_q] & head.exp.expect_mask;
   assign head_age      = now_q - head.stamp;
   assign head_complete = (head_got == head.exp.expect_mask);
-  assign head_hold_age = hold_stamp - head.stamp;
-
-  // Under a hold only reads that retired before the alert may leave; the age at the mark is
-  // compared as a signed number because reads issued after the mark look very old otherwise
-  assign head_retired  = !hold || ($signed(head_hold_age) > $signed(retire_age));
+  // The retirement of the head can come in the cycle its data completes, so it is bypassed
+  assign head_retired  = (retired_q != '0) || retire_i;
 
   always_comb begin
     release_head = 1'b0;
     if (!empty && !flush_i && head_retired) begin
-      if (head_age >= deadline_age) begin
-        release_head = 1'b1;
-      end else if (head_complete && (head_age >= retire_age)) begin
+      if (head_complete || (head_age >= deadline_age)) begin
         release_head = 1'b1;
       end
     end
@@ -171,27 +150,17 @@ module sf_align
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q       <= 1'b0;
-      hold_stamp_q <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
+      count_q   <= '0;
+      retired_q <= '0;
+      got_q     <= '0;
     end else if (flush_i) begin
-      hold_q <= 1'b0;
-    end else if (hold_mark && !hold_q) begin
-      hold_q       <= 1'b1;
-      hold_stamp_q <= now_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-      got_q   <= '0;
-    end else if (flush_i) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-      got_q   <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
+      count_q   <= '0;
+      retired_q <= '0;
+      got_q     <= '0;
     end else begin
       got_q <= got_d;
       if (push) begin
@@ -201,6 +170,8 @@ module sf_align
         head_q <= head_q + 1'b1;
       end
       count_q <= count_q + (RecordIdxWidth + 1)'(push) - (RecordIdxWidth + 1)'(release_head);
+      retired_q <= retired_q + (RecordIdxWidth + 1)'(retire_i)
+                 - (RecordIdxWidth + 1)'(release_head);
     end
   end
 
@@ -250,14 +221,13 @@ module sf_align
   assign stripe_meta_o  = out_meta_q;
   assign mrr_valid_o    = out_valid_q && out_mrr_q;
   assign orphan_o       = orphan_q;
-  assign idle_o         = empty && !out_valid_q && !hold_q;
+  assign retired_o      = (retired_q != '0) || out_valid_q;
+  assign idle_o         = empty && !out_valid_q;
 
   // Assertions
   `SF_ASSERT_NEVER(RecordOverflow, push && full && !release_head, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(ReleaseBeforeRetire, release_head && (head_age < retire_age), clk_i, rst_ni)
-  `SF_ASSERT_NEVER(ReleasePastDeadline, !empty && !flush_i && !hold && (head_age > deadline_age),
-                   clk_i, rst_ni)
-  `SF_ASSERT_NEVER(PushUnderHold, push && hold_q, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(RetireUnknownRead, retire_i && !flush_i && (retired_q >= count_q), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(RetiredAfterFlush, retire_i && flush_i, clk_i, rst_ni)
   `SF_ASSERT_NEVER(MatchOnFreeRecord, |match && empty, clk_i, rst_ni)
   `SF_ASSERT_KNOWN(StripeValidKnown, {stripe_valid_o, mrr_valid_o, orphan_o}, clk_i, rst_ni)
   `SF_COVER(StripeComplete, release_head && head_complete && !head.exp.mrr, clk_i, rst_ni)

@@ -1,8 +1,9 @@
 // Lockstep issue to subchannel g of the five channels.
 // The scheduler's two slots are registered once and driven to every channel in service, with the
 // init-list player's commands merged in per channel. Every issued command is kept in the replay
-// buffer until alert_window cycles later, RDs and MRRs leave an expected-read record for sf_align,
-// and WRs start the write data pipeline that drives their bursts wrdata_lat cycles later.
+// buffer until it retires, RDs and MRRs leave an expected-read record for sf_align and release it
+// at retirement, and WRs start the write data pipeline that drives their bursts wrdata_lat cycles
+// later.
 `include "sf_assert.svh"
 
 module sf_issue
@@ -17,16 +18,19 @@ module sf_issue
     input walk_pos_t                     watermark_i,
 
     // Commands from the scheduler
-    input  sched_col_t col_cmd_i,
-    input  phy_row_t   row_cmd_i,
-    output logic       pick_stop_o,
-    output logic       col_retire_valid_o,
-    output entry_id_t  col_retire_o,
-    output logic       col_requeue_valid_o,
-    output entry_id_t  col_requeue_o,
-    output phy_row_t   row_retire_o,
-    output phy_row_t   row_requeue_o,
-    output logic       banks_closed_o,
+    input  sched_col_t                col_cmd_i,
+    input  phy_row_t                  row_cmd_i,
+    output logic                      pick_stop_o,
+    output logic                      rd_retire_valid_o,
+    output entry_id_t                 rd_retire_o,
+    output logic                      wr_retire_valid_o,
+    output entry_id_t                 wr_retire_o,
+    output logic                      col_requeue_valid_o,
+    output entry_id_t                 col_requeue_o,
+    output phy_row_t                  row_retire_o,
+    output phy_row_t                  row_requeue_o,
+    output logic                      banks_closed_o,
+    input  logic       [MaxRanks-1:0] close_ok_i,
 
     // Init-list player
     input  logic     inj_valid_i,
@@ -50,6 +54,8 @@ module sf_issue
     // Expected reads to the aligner
     output logic    exp_valid_o,
     output exp_rd_t exp_o,
+    output logic    exp_retire_o,
+    input  logic    align_retired_i,
     output logic    align_flush_o,
 
     // Alerts and retry events
@@ -188,18 +194,13 @@ module sf_issue
   exp_rd_t exp_d;
   logic    exp_valid_q;
   exp_rd_t exp_q;
-  logic    hold_mark;
 
   assign above_watermark = walk_active_i && (walk_pos(col_cmd_i.addr) >= watermark_i);
 
   always_comb begin
     exp_valid_d = 1'b0;
     exp_d       = '0;
-    if (hold_mark) begin
-      // Hold mark: an empty record tells sf_align to keep every read younger than the alert
-      exp_valid_d      = 1'b1;
-      exp_d.erase_mask = '1;
-    end else if (sched_col_reads && sched_col_take) begin
+    if (sched_col_reads && sched_col_take) begin
       exp_valid_d       = 1'b1;
       exp_d.mrr         = (col_cmd_i.op == COL_MRR);
       exp_d.tag.maint   = col_cmd_i.maint;
@@ -272,41 +273,90 @@ module sf_issue
   );
 
   // Replay buffer
-  replay_src_t replay_src;
-  replay_cmd_t replay_cmd;
-  logic        replay_busy;
-  logic        retry_freeze;
-  logic        sweep_start;
-  logic        sweep_busy;
-  logic        player_requeue;
-  logic        sweep_col_valid;
-  entry_id_t   sweep_col;
-  phy_row_t    sweep_row;
+  replay_src_t                      replay_src;
+  replay_cmd_t                      replay_cmd;
+  logic        [ReplayIdxWidth-1:0] replay_put_idx;
+  logic                             replay_busy;
+  logic                             retry_freeze;
+  logic                             sweep_start;
+  logic                             sweep_busy;
+  logic                             player_requeue;
+  logic                             sweep_col_valid;
+  entry_id_t                        sweep_col;
+  phy_row_t                         sweep_row;
+  logic                             read_retire;
+  logic                             read_retire_player;
+  entry_id_t                        read_retire_entry;
+  logic        [ReplayIdxWidth-1:0] read_retire_idx;
+  logic                             read_order_busy;
 
-  assign replay_src.col    = sched_col_take;
-  assign replay_src.row    = sched_row_take;
-  assign replay_src.player = inj_place;
-  assign replay_cmd.col    = col_cmd_i;
-  assign replay_cmd.row    = row_cmd_i;
+  assign replay_src.col         = sched_col_take;
+  assign replay_src.row         = sched_row_take;
+  assign replay_src.player      = inj_place;
+  assign replay_src.player_read = inj_place && inj_reads;
+  assign replay_cmd.col         = col_cmd_i;
+  assign replay_cmd.row         = row_cmd_i;
 
   sf_issue_replay u_replay (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .alert_window_i     (phy_cfg_i.alert_window),
-      .src_i              (replay_src),
-      .cmd_i              (replay_cmd),
-      .freeze_i           (retry_freeze),
-      .col_retire_valid_o (col_retire_valid_o),
-      .col_retire_o       (col_retire_o),
-      .row_retire_o       (row_retire_o),
-      .sweep_start_i      (sweep_start),
-      .sweep_busy_o       (sweep_busy),
-      .col_requeue_valid_o(sweep_col_valid),
-      .col_requeue_o      (sweep_col),
-      .row_requeue_o      (sweep_row),
-      .player_requeue_o   (player_requeue),
-      .busy_o             (replay_busy)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .alert_window_i      (phy_cfg_i.alert_window),
+      .ca_window_i         (phy_cfg_i.ca_window),
+      .src_i               (replay_src),
+      .cmd_i               (replay_cmd),
+      .put_idx_o           (replay_put_idx),
+      .freeze_i            (retry_freeze),
+      .wr_retire_valid_o   (wr_retire_valid_o),
+      .wr_retire_o         (wr_retire_o),
+      .row_retire_o        (row_retire_o),
+      .read_retire_i       (read_retire),
+      .read_retire_player_i(read_retire_player),
+      .read_retire_idx_i   (read_retire_idx),
+      .sweep_start_i       (sweep_start),
+      .sweep_busy_o        (sweep_busy),
+      .col_requeue_valid_o (sweep_col_valid),
+      .col_requeue_o       (sweep_col),
+      .row_requeue_o       (sweep_row),
+      .player_requeue_o    (player_requeue),
+      .busy_o              (replay_busy)
   );
+
+  // Read retirement in PHY order
+  sf_issue_read_order u_read_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alert_window_i (phy_cfg_i.alert_window),
+      .ca_window_i    (phy_cfg_i.ca_window),
+      .wr_put_i       (wr_issue),
+      .rd_put_i       (sched_col_reads && sched_col_take),
+      .player_put_i   (inj_place && inj_reads),
+      .addr_i         (col_cmd_i.addr),
+      .entry_i        (col_cmd_i.entry),
+      .replay_idx_i   (replay_put_idx),
+      .freeze_i       (retry_freeze),
+      .flush_i        (sweep_start),
+      .retire_o       (read_retire),
+      .retire_player_o(read_retire_player),
+      .retire_entry_o (read_retire_entry),
+      .retire_idx_o   (read_retire_idx),
+      .busy_o         (read_order_busy)
+  );
+
+  assign rd_retire_valid_o = read_retire && !read_retire_player;
+  assign rd_retire_o       = read_retire_entry;
+
+  // The aligner learns of each retired read one cycle later
+  logic exp_retire_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exp_retire_q <= 1'b0;
+    end else begin
+      exp_retire_q <= read_retire;
+    end
+  end
+
+  assign exp_retire_o = exp_retire_q;
 
   // Retry
   phy_row_t row_issue;
@@ -324,26 +374,27 @@ module sf_issue
   end
 
   sf_issue_retry u_retry (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .phy_cfg_i     (phy_cfg_i),
-      .alert_i       (alert_i),
-      .killed_i      (killed_mask),
-      .row_issue_i   (row_issue),
-      .accept_o      (retry_accept),
-      .freeze_o      (retry_freeze),
-      .hold_mark_o   (hold_mark),
-      .flush_o       (flush),
-      .sweep_start_o (sweep_start),
-      .sweep_busy_i  (sweep_busy),
-      .inj_conflict_i(inj_valid_i && inj_conflict),
-      .close_valid_o (close_valid),
-      .close_cmd_o   (close_cmd),
-      .pick_stop_o   (pick_stop_o),
-      .banks_closed_o(banks_closed_o),
-      .busy_o        (retry_busy),
-      .alert_retry_o (alert_retry_o),
-      .alert_stuck_o (alert_stuck_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .phy_cfg_i      (phy_cfg_i),
+      .alert_i        (alert_i),
+      .killed_i       (killed_mask),
+      .row_issue_i    (row_issue),
+      .accept_o       (retry_accept),
+      .freeze_o       (retry_freeze),
+      .align_retired_i(align_retired_i || exp_retire_q),
+      .flush_o        (flush),
+      .sweep_start_o  (sweep_start),
+      .sweep_busy_i   (sweep_busy),
+      .inj_conflict_i (inj_valid_i && inj_conflict),
+      .close_ok_i     (close_ok_i),
+      .close_valid_o  (close_valid),
+      .close_cmd_o    (close_cmd),
+      .pick_stop_o    (pick_stop_o),
+      .banks_closed_o (banks_closed_o),
+      .busy_o         (retry_busy),
+      .alert_retry_o  (alert_retry_o),
+      .alert_stuck_o  (alert_stuck_o)
   );
 
   // Commands dropped at the start of a retry go straight back
@@ -390,8 +441,9 @@ module sf_issue
   end
 
   assign player_rewind_o = !sweep_busy && sweep_busy_q && player_seen_q;
-  assign align_flush_o   = flush;
-  assign idle_o          = !replay_busy && !wrdata_busy && !sweep_busy && !retry_busy;
+  assign align_flush_o = flush;
+  assign idle_o          = !replay_busy && !wrdata_busy && !sweep_busy && !retry_busy
+                           && !read_order_busy && !exp_retire_q;
 
   // Assertions
   `SF_ASSERT_NEVER(InjectKilled, inj_place && |(inj_cmd_i.chan_mask & killed_mask & ~inj_mask),

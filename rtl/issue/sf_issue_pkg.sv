@@ -30,6 +30,7 @@ package sf_issue_pkg;
     logic col;
     logic row;
     logic player;
+    logic player_read;
   } replay_src_t;
 
   localparam int unsigned ReplayCmdWidth = $bits(replay_cmd_t);

@@ -1,9 +1,9 @@
 // Replay buffer of the issue stage.
 // Each issue cycle owns the entry at its cycle number modulo 64, holding the scheduler's column and
-// row commands and a flag for a player command, so two commands per cycle need one write. An entry
-// retires alert_window cycles after its commands appeared on the PHY, which is a fixed distance
-// behind the write pointer. During a retry retirement is frozen and a sweep returns every entry
-// still held, oldest first, one per cycle.
+// row commands and a flag for a player command, so two commands per cycle need one write. A WR
+// retires alert_window cycles after it appeared on the PHY, reads retire through the read-order
+// queue, and everything else retires ca_window cycles after the PHY. During a retry retirement is
+// frozen and a sweep returns every entry still held, oldest first, one per cycle.
 `include "sf_assert.svh"
 
 module sf_issue_replay
@@ -13,16 +13,21 @@ module sf_issue_replay
     input logic       clk_i,
     input logic       rst_ni,
     input logic [5:0] alert_window_i,
+    input logic [5:0] ca_window_i,
 
     // Commands presented in this cycle, on the PHY in the next
-    input replay_src_t src_i,
-    input replay_cmd_t cmd_i,
+    input  replay_src_t                      src_i,
+    input  replay_cmd_t                      cmd_i,
+    output logic        [ReplayIdxWidth-1:0] put_idx_o,
 
     // Retirement
-    input  logic      freeze_i,
-    output logic      col_retire_valid_o,
-    output entry_id_t col_retire_o,
-    output phy_row_t  row_retire_o,
+    input  logic                           freeze_i,
+    output logic                           wr_retire_valid_o,
+    output entry_id_t                      wr_retire_o,
+    output phy_row_t                       row_retire_o,
+    input  logic                           read_retire_i,
+    input  logic                           read_retire_player_i,
+    input  logic      [ReplayIdxWidth-1:0] read_retire_idx_i,
 
     // Return of the window after an alert
     input  logic      sweep_start_i,
@@ -39,8 +44,9 @@ module sf_issue_replay
   logic [ReplayIdxWidth-1:0] put_idx;
   logic                      put;
 
-  assign put_idx = now_q + 1'b1;
-  assign put     = src_i.col || src_i.row || src_i.player;
+  assign put_idx   = now_q + 1'b1;
+  assign put       = src_i.col || src_i.row || src_i.player;
+  assign put_idx_o = put_idx;
 
   // Sweep pointer
   logic                      sweep_q;
@@ -50,15 +56,18 @@ module sf_issue_replay
 
   assign sweep_read = sweep_q && (sweep_left_q != '0);
 
-  // Read address: the entry that retires in the next cycle, or the next one to sweep
-  logic [ReplayIdxWidth-1:0] retire_idx_d;
-  logic [ReplayIdxWidth-1:0] retire_idx_q;
+  // Retirement points one cycle ahead, so the RAM read lines up with the retiring entry
+  logic [ReplayIdxWidth-1:0] wr_idx_d;
+  logic [ReplayIdxWidth-1:0] wr_idx_q;
+  logic [ReplayIdxWidth-1:0] ca_idx_d;
+  logic [ReplayIdxWidth-1:0] ca_idx_q;
   logic [ReplayIdxWidth-1:0] read_idx;
   logic                      sweep_out_q;
   logic [ReplayIdxWidth-1:0] sweep_out_idx_q;
 
-  assign retire_idx_d = now_q + 1'b1 - alert_window_i;
-  assign read_idx     = sweep_read ? sweep_idx_q : retire_idx_d;
+  assign wr_idx_d = now_q + 1'b1 - alert_window_i;
+  assign ca_idx_d = now_q + 1'b1 - ca_window_i;
+  assign read_idx = sweep_read ? sweep_idx_q : ca_idx_d;
 
   replay_cmd_t read_cmd;
 
@@ -75,26 +84,57 @@ module sf_issue_replay
       .rdata_o(read_cmd)
   );
 
+  // Entries of the WRs, for their retirement beside the RAM read of the ca_window point
+  entry_id_t [ReplayDepth-1:0] wr_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (src_i.col && (cmd_i.col.op == COL_WR)) begin
+      wr_entry_q[put_idx] <= cmd_i.col.entry;
+    end
+  end
+
   // Source flags
   logic [ReplayDepth-1:0] col_q;
+  logic [ReplayDepth-1:0] col_write_q;
   logic [ReplayDepth-1:0] row_q;
   logic [ReplayDepth-1:0] player_q;
+  logic [ReplayDepth-1:0] player_read_q;
   logic [ReplayDepth-1:0] col_d;
   logic [ReplayDepth-1:0] row_d;
   logic [ReplayDepth-1:0] player_d;
   logic                   retire;
+  logic                   retire_wr;
+  logic                   retire_row;
+  logic                   retire_player;
+  logic                   retire_read_col;
+  logic                   retire_read_player;
 
   assign retire = !freeze_i && !sweep_out_q;
+  assign retire_wr = retire && col_q[wr_idx_q] && col_write_q[wr_idx_q];
+  assign retire_row = retire && row_q[ca_idx_q];
+  assign retire_player = retire && player_q[ca_idx_q] && !player_read_q[ca_idx_q];
+  assign retire_read_col = read_retire_i && !read_retire_player_i;
+  assign retire_read_player = read_retire_i && read_retire_player_i;
 
   always_comb begin
     col_d    = col_q;
     row_d    = row_q;
     player_d = player_q;
 
-    if (retire) begin
-      col_d[retire_idx_q]    = 1'b0;
-      row_d[retire_idx_q]    = 1'b0;
-      player_d[retire_idx_q] = 1'b0;
+    if (retire_wr) begin
+      col_d[wr_idx_q] = 1'b0;
+    end
+    if (retire_row) begin
+      row_d[ca_idx_q] = 1'b0;
+    end
+    if (retire_player) begin
+      player_d[ca_idx_q] = 1'b0;
+    end
+    if (retire_read_col) begin
+      col_d[read_retire_idx_i] = 1'b0;
+    end
+    if (retire_read_player) begin
+      player_d[read_retire_idx_i] = 1'b0;
     end
 
     if (sweep_out_q) begin
@@ -103,7 +143,6 @@ module sf_issue_replay
       player_d[sweep_out_idx_q] = 1'b0;
     end
 
-    // A new entry wins over the retirement of the one it replaces at alert_window 63
     if (put) begin
       col_d[put_idx]    = src_i.col;
       row_d[put_idx]    = src_i.row;
@@ -114,10 +153,13 @@ module sf_issue_replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q           <= '0;
-      retire_idx_q    <= '0;
+      wr_idx_q        <= '0;
+      ca_idx_q        <= '0;
       col_q           <= '0;
+      col_write_q     <= '0;
       row_q           <= '0;
       player_q        <= '0;
+      player_read_q   <= '0;
       sweep_q         <= 1'b0;
       sweep_idx_q     <= '0;
       sweep_left_q    <= '0;
@@ -125,12 +167,18 @@ module sf_issue_replay
       sweep_out_idx_q <= '0;
     end else begin
       now_q           <= now_q + 1'b1;
-      retire_idx_q    <= retire_idx_d;
+      wr_idx_q        <= wr_idx_d;
+      ca_idx_q        <= ca_idx_d;
       col_q           <= col_d;
       row_q           <= row_d;
       player_q        <= player_d;
       sweep_out_q     <= sweep_read;
       sweep_out_idx_q <= sweep_idx_q;
+
+      if (put) begin
+        col_write_q[put_idx]   <= src_i.col && (cmd_i.col.op == COL_WR);
+        player_read_q[put_idx] <= src_i.player_read;
+      end
 
       if (sweep_start_i && !sweep_q) begin
         sweep_q      <= 1'b1;
@@ -146,15 +194,9 @@ module sf_issue_replay
   end
 
   // Retirement
-  logic retire_col;
-  logic retire_row;
-
-  assign retire_col         = retire && col_q[retire_idx_q];
-  assign retire_row         = retire && row_q[retire_idx_q];
-
-  assign col_retire_valid_o = retire_col;
-  assign col_retire_o       = read_cmd.col.entry;
-  assign row_retire_o       = retire_row ? read_cmd.row : '0;
+  assign wr_retire_valid_o = retire_wr;
+  assign wr_retire_o       = wr_entry_q[wr_idx_q];
+  assign row_retire_o      = retire_row ? read_cmd.row : '0;
 
   // Requeue; ACT and PRE are regenerated by the scheduler, so only the rest goes back
   logic requeue_row;
@@ -181,8 +223,8 @@ module sf_issue_replay
       returned_count <= 0;
     end else begin
       issued_count <= issued_count + int'(src_i.col) + int'(src_i.row) + int'(src_i.player);
-      returned_count <= returned_count + int'(retire_col) + int'(retire_row)
-          + int'(retire && player_q[retire_idx_q])
+      returned_count <= returned_count + int'(retire_wr) + int'(retire_row)
+          + int'(retire_player) + int'(read_retire_i)
           + int'(sweep_out_q && col_q[sweep_out_idx_q])
           + int'(sweep_out_q && row_q[sweep_out_idx_q])
           + int'(player_requeue_o);
@@ -194,14 +236,28 @@ module sf_issue_replay
   `SF_ASSERT(NoDropNoDuplicate, issued_count == returned_count + held_count, clk_i, rst_ni)
 `endif
 
+  // Nothing may still be held when its cycle comes round again
+  `SF_ASSERT_NEVER(OverwriteHeld, put && (col_q[put_idx] || row_q[put_idx] || player_q[put_idx]),
+                   clk_i, rst_ni)
+  `SF_ASSERT_NEVER(RetireAndSweep,
+                   (retire_wr || retire_row || retire_player || read_retire_i) && sweep_out_q,
+                   clk_i, rst_ni)
   `SF_ASSERT_NEVER(
-      OverwriteHeld,
-      put && (col_q[put_idx] || row_q[put_idx] || player_q[put_idx]) && !(retire && (retire_idx_q == put_idx)),
+      ReadRetireNotHeld,
+      retire_read_col && !(col_q[read_retire_idx_i] && !col_write_q[read_retire_idx_i]), clk_i,
+      rst_ni)
+  `SF_ASSERT_NEVER(
+      PlayerReadRetireNotHeld,
+      retire_read_player && !(player_q[read_retire_idx_i] && player_read_q[read_retire_idx_i]),
       clk_i, rst_ni)
-  `SF_ASSERT_NEVER(RetireAndSweep, retire && sweep_out_q, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(AlertWindowZero, put && (alert_window_i == '0), clk_i, rst_ni)
-  `SF_ASSERT(AlertWindowStable, busy_o |-> $stable(alert_window_i), clk_i, rst_ni)
-  `SF_ASSERT_KNOWN(RetireKnown, {col_retire_valid_o, row_retire_o.op}, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(TwoRetireOneEntry,
+                   retire_read_col && retire_wr && (read_retire_idx_i == wr_idx_q), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(WindowZero, put && ((alert_window_i == '0) || (ca_window_i == '0)), clk_i,
+                   rst_ni)
+  `SF_ASSERT(WindowStable, busy_o |-> ($stable(alert_window_i) && $stable(ca_window_i)), clk_i,
+             rst_ni)
+  `SF_ASSERT_KNOWN(RetireKnown, {wr_retire_valid_o, row_retire_o.op}, clk_i, rst_ni)
   `SF_COVER(SweepReturnsColumn, col_requeue_valid_o, clk_i, rst_ni)
+  `SF_COVER(ThreeRetirements, retire_wr && retire_row && read_retire_i, clk_i, rst_ni)
 
 endmodule

@@ -1,8 +1,9 @@
 // Alert retry controller of the issue stage.
 // An alert freezes retirement at once, stops picks and drops whatever the scheduler still presents.
-// We then wait until every alert for the window and every read burst of it has arrived, flush the
-// aligner, sweep the replay buffer back to its sources, close the banks of every awake rank with
-// PREab and resume. Both groups see the same alerts, so they retry in step.
+// We then wait until every alert for the window and every read burst of it has arrived, let the
+// aligner deliver the retired reads, flush it, sweep the replay buffer back to its sources, close
+// the banks of every awake rank with PREab as the bank timers allow and resume. Both groups see the
+// same alerts, so they retry in step.
 `include "sf_assert.svh"
 
 module sf_issue_retry
@@ -18,18 +19,19 @@ module sf_issue_retry
     input phy_row_t row_issue_i,
 
     // Sequence
-    output logic     accept_o,
-    output logic     freeze_o,
-    output logic     hold_mark_o,
-    output logic     flush_o,
-    output logic     sweep_start_o,
-    input  logic     sweep_busy_i,
-    input  logic     inj_conflict_i,
-    output logic     close_valid_o,
-    output phy_row_t close_cmd_o,
-    output logic     pick_stop_o,
-    output logic     banks_closed_o,
-    output logic     busy_o,
+    output logic                    accept_o,
+    output logic                    freeze_o,
+    input  logic                    align_retired_i,
+    output logic                    flush_o,
+    output logic                    sweep_start_o,
+    input  logic                    sweep_busy_i,
+    input  logic                    inj_conflict_i,
+    input  logic     [MaxRanks-1:0] close_ok_i,
+    output logic                    close_valid_o,
+    output phy_row_t                close_cmd_o,
+    output logic                    pick_stop_o,
+    output logic                    banks_closed_o,
+    output logic                    busy_o,
 
     // Events for the RAS unit
     output logic [NumChannels-1:0] alert_retry_o,
@@ -39,6 +41,7 @@ module sf_issue_retry
   typedef enum logic [2:0] {
     StRun,
     StDrain,
+    StDeliver,
     StFlush,
     StSweep,
     StClose
@@ -50,7 +53,8 @@ module sf_issue_retry
 
   // Only the rank of a row command matters here, and write timing is not ours
   logic unused_fields;
-  assign unused_fields = ^{phy_cfg_i.wrdata_lat, row_issue_i.bg, row_issue_i.bank, row_issue_i.row};
+  assign unused_fields = ^{phy_cfg_i.wrdata_lat, phy_cfg_i.ca_window, row_issue_i.bg, row_issue_i.bank,
+                          row_issue_i.row};
 
   state_e                    state_q;
   state_e                    state_d;
@@ -121,6 +125,11 @@ module sf_issue_retry
       StDrain: begin
         wait_d = wait_q - 1'b1;
         if (wait_q == '0) begin
+          state_d = StDeliver;
+        end
+      end
+      StDeliver: begin
+        if (!align_retired_i) begin
           state_d = StFlush;
         end
       end
@@ -134,9 +143,12 @@ module sf_issue_retry
         end
       end
       StClose: begin
-        rank_d = rank_q + 1'b1;
-        if (rank_q == RankIdxWidth'(MaxRanks - 1)) begin
-          state_d = StRun;
+        // A rank to close waits for its bank timers, the others are passed at once
+        if (!close_rank || close_ok_i[rank_q]) begin
+          rank_d = rank_q + 1'b1;
+          if (rank_q == RankIdxWidth'(MaxRanks - 1)) begin
+            state_d = StRun;
+          end
         end
       end
       default: state_d = StRun;
@@ -189,10 +201,9 @@ module sf_issue_retry
   // Outputs
   assign accept_o      = (state_q == StRun) && !start;
   assign freeze_o      = !accept_o;
-  assign hold_mark_o   = start;
   assign flush_o       = (state_q == StFlush);
   assign sweep_start_o = (state_q == StFlush);
-  assign close_valid_o = (state_q == StClose) && close_rank;
+  assign close_valid_o = (state_q == StClose) && close_rank && close_ok_i[rank_q];
 
   always_comb begin
     close_cmd_o      = '0;

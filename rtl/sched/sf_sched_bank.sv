@@ -52,7 +52,10 @@ module sf_sched_bank
     output logic [MaxRanks-1:0]               any_ok_o,
     output logic [MaxRanks-1:0]               ref_ok_o,
     output logic [MaxRanks-1:0]               exit_ok_o,
-    output logic [MaxRanks-1:0][         2:0] faw_room_o
+    output logic [MaxRanks-1:0][         2:0] faw_room_o,
+
+    // Recovery PREab of a retry
+    output logic [MaxRanks-1:0] close_ok_o
 );
 
   localparam int unsigned FawSlots = 4;
@@ -487,6 +490,20 @@ module sf_sched_bank
   end
 
   assign bank_open_o = open_q;
+
+  // The DIMM may hold banks open or refreshing that we think closed, so the recovery PREab waits
+  // for every counter of the rank, refresh and RFM included
+  always_comb begin
+    for (int unsigned r = 0; r < MaxRanks; r++) begin
+      close_ok_o[r] = any_rank_q[r] == '0 && pre_rank_q[r] == '0;
+      for (int unsigned i = 0; i < MaxBankGroups * MaxBanks; i++) begin
+        int unsigned b;
+        b = r * MaxBankGroups * MaxBanks + i;
+        close_ok_o[r] = close_ok_o[r] && pre_cnt_q[b] == '0 && act_cnt_q[b] == '0
+                     && !ap_pending_q[b];
+      end
+    end
+  end
 
   `SF_ASSERT_NEVER(ActOpenBank, |(act_here & open_q), clk_i, rst_ni)
   `SF_ASSERT_NEVER(CasClosedBank, col_valid && !open_q[col_bank], clk_i, rst_ni)

@@ -18,8 +18,11 @@ module tb_issue;
   sched_col_t                                     col_cmd;
   phy_row_t                                       row_cmd;
   logic                                           pick_stop;
-  logic                                           col_retire_valid;
-  entry_id_t                                      col_retire;
+  logic                                           rd_retire_valid;
+  entry_id_t                                      rd_retire;
+  logic                                           wr_retire_valid;
+  entry_id_t                                      wr_retire;
+  logic         [MaxRanks-1:0]                    close_ok;
   logic                                           col_requeue_valid;
   entry_id_t                                      col_requeue;
   phy_row_t                                       row_retire;
@@ -49,6 +52,8 @@ module tb_issue;
   logic                                           exp_valid;
   exp_rd_t                                        exp_rd;
   logic                                           align_flush;
+  logic                                           exp_retire;
+  logic                                           align_retired;
   logic         [NumChannels-1:0]                 alert;
   logic         [NumChannels-1:0]                 alert_retry;
   logic         [NumChannels-1:0]                 alert_stuck;
@@ -77,13 +82,16 @@ module tb_issue;
       .col_cmd_i          (col_cmd),
       .row_cmd_i          (row_cmd),
       .pick_stop_o        (pick_stop),
-      .col_retire_valid_o (col_retire_valid),
-      .col_retire_o       (col_retire),
+      .rd_retire_valid_o  (rd_retire_valid),
+      .rd_retire_o        (rd_retire),
+      .wr_retire_valid_o  (wr_retire_valid),
+      .wr_retire_o        (wr_retire),
       .col_requeue_valid_o(col_requeue_valid),
       .col_requeue_o      (col_requeue),
       .row_retire_o       (row_retire),
       .row_requeue_o      (row_requeue),
       .banks_closed_o     (banks_closed),
+      .close_ok_i         (close_ok),
       .inj_valid_i        (inj_valid),
       .inj_cmd_i          (inj_cmd),
       .inj_ready_o        (inj_ready),
@@ -101,6 +109,8 @@ module tb_issue;
       .enc_data_i         (enc_data),
       .exp_valid_o        (exp_valid),
       .exp_o              (exp_rd),
+      .exp_retire_o       (exp_retire),
+      .align_retired_i    (align_retired),
       .align_flush_o      (align_flush),
       .alert_i            (alert),
       .alert_retry_o      (alert_retry),
@@ -119,6 +129,8 @@ module tb_issue;
       .chan_state_i      (chan_state),
       .exp_valid_i       (exp_valid),
       .exp_i             (exp_rd),
+      .retire_i          (exp_retire),
+      .retired_o         (align_retired),
       .flush_i           (align_flush),
       .phy_rddata_valid_i(rddata_valid),
       .phy_rddata_i      (rddata),
@@ -200,6 +212,8 @@ module tb_issue;
 
   typedef struct {
     int unsigned                            issue;
+    int unsigned                            retire;
+    int unsigned                            ready;
     int unsigned                            leave;
     bit                                     mrr;
     rd_tag_t                                tag;
@@ -212,6 +226,7 @@ module tb_issue;
 
   read_t       reads                 [                     $];
   int unsigned last_leave = 0;
+  int unsigned last_retire = 0;
   int unsigned stripes = 0;
   int unsigned mrrs = 0;
   int unsigned orphans               [           NumChannels];
@@ -222,15 +237,16 @@ module tb_issue;
   int unsigned refs_sent = 0;
   int unsigned refs_back = 0;
   int unsigned alerts_sent = 0;
-  int unsigned holds_seen = 0;
   int unsigned retries_seen = 0;
   int unsigned closes_seen = 0;
   int unsigned preab_seen = 0;
   int unsigned last_alert = 0;
   bit          pick_stop_seen = 1'b0;
   bit          retrying = 1'b0;
-  bit          swept                 [             MaxCycles];
-  bit          col_on_phy            [             MaxCycles];
+  bit          swept_wr              [             MaxCycles];
+  bit          swept_row             [             MaxCycles];
+  bit          wr_on_phy             [             MaxCycles];
+  bit          rd_on_phy             [             MaxCycles];
   bit          row_on_phy            [             MaxCycles];
   phy_row_t    row_phy               [             MaxCycles];
 
@@ -279,81 +295,48 @@ module tb_issue;
 
       pick_stop_seen = pick_stop;
 
-      if (col_retire_valid) begin
-        if (outstanding[col_retire] == 0) fail("column retire of a command not outstanding");
-        else outstanding[col_retire]--;
-      end
-
-      // Commands dropped at the start of a retry never reach the PHY
-      if (accounting) begin
-        for (int i = reads.size() - 1; i >= 0; i--) begin
-          if (reads[i].issue == cycle && !any_read) reads.delete(i);
-        end
-        if (col_requeue_valid) begin
-          if (outstanding[col_requeue] == 0) fail("column requeue of a command not outstanding");
-          else outstanding[col_requeue]--;
-        end
-        if (row_retire.op == ROW_REFSB) refs_back++;
-        if (row_requeue.op == ROW_REFSB) refs_back++;
-        if (row_requeue.op == ROW_ACT || row_requeue.op == ROW_PREAB) fail("ACT or PREab requeued");
-        if (|alert_retry) retries_seen++;
-        if (banks_closed) closes_seen++;
-        if (phy_row[0].op == ROW_PREAB) preab_seen++;
-        if (exp_valid && !exp_rd.mrr && exp_rd.expect_mask == '0) begin
-          holds_seen++;
-          // Reads that had not retired when the alert came are never delivered
-          for (int i = reads.size() - 1; i >= 0; i--) begin
-            if (reads[i].issue + phy_cfg.alert_window + 1 >= cycle) reads.delete(i);
-          end
-        end
-      end else if (col_requeue_valid || row_requeue.op != ROW_NOP) begin
-        fail("requeue without a retry");
-      end
-
-      // Retry model: an alert outside a retry starts one, and the commands of its window are
-      // returned by the sweep instead of retiring
-      if (banks_closed) retrying = 1'b0;
-      if (!retrying && |(alert & ~killed_now())) begin
-        retrying = 1'b1;
-        for (int t = int'(cycle) - int'(phy_cfg.alert_window); t <= int'(cycle); t++)
-        if (t >= 0) swept[t] = 1'b1;
-      end
-
       // Scheduler commands on the PHY; the retry's own PREab is not one of them
-      col_on_phy[cycle] = 1'b0;
+      wr_on_phy[cycle]  = 1'b0;
+      rd_on_phy[cycle]  = 1'b0;
       row_on_phy[cycle] = 1'b0;
       for (int c = 0; c < NumChannels; c++) begin
-        if (phy_col[c].op == COL_RD || phy_col[c].op == COL_WR) col_on_phy[cycle] = 1'b1;
+        if (phy_col[c].op == COL_WR) wr_on_phy[cycle] = 1'b1;
+        if (phy_col[c].op == COL_RD) rd_on_phy[cycle] = 1'b1;
         if (phy_row[c].op != ROW_NOP && phy_row[c].op != ROW_PREAB) begin
           row_on_phy[cycle] = 1'b1;
           row_phy[cycle] = phy_row[c];
         end
       end
 
-      // Retirement exactly alert_window cycles after the PHY
-      if (cycle >= phase_start + phy_cfg.alert_window) begin
-        int unsigned from;
-        bit          want_col;
-        bit          want_row;
-        from = cycle - phy_cfg.alert_window;
-        want_col = col_on_phy[from] && !swept[from];
-        want_row = row_on_phy[from] && !swept[from];
-        if (col_retire_valid != want_col) begin
-          fail($sformatf("column retire %0b, expected %0b", col_retire_valid, want_col));
-        end else if (col_retire_valid) begin
-          checks++;
-          if (col_retire != col_seen[from].entry) fail("column retire entry");
-        end
-        if (want_row ? (row_retire != row_phy[from]) : (row_retire.op != ROW_NOP)) begin
-          fail("row retire");
+      // Commands dropped at the start of a retry never reach the PHY
+      for (int i = reads.size() - 1; i >= 0; i--) begin
+        if (reads[i].issue == cycle && !any_read) reads.delete(i);
+      end
+
+      // Retirement of a read that reached the PHY now: ca_window later, no earlier than the
+      // youngest WR of its line still in its window, and after the read before it
+      foreach (reads[i]) begin
+        if (reads[i].issue == cycle) begin
+          int unsigned at;
+          at = cycle + phy_cfg.ca_window;
+          if (!reads[i].mrr) begin
+            for (int d = 1; d <= 32 && d <= int'(cycle); d++) begin
+              if (wr_on_phy[cycle-d] && col_seen[cycle-d].addr == reads[i].addr) begin
+                at = max2(at, cycle - d + phy_cfg.alert_window);
+                break;
+              end
+            end
+          end
+          at = max2(at, last_retire + 1);
+          last_retire = at;
+          reads[i].retire = at;
+          reads[i].leave = max2(max2(at + 2, cycle + reads[i].ready), last_leave + 1);
+          last_leave = reads[i].leave;
         end
       end
 
       // Expected-read records
-      if (exp_valid && accounting && !exp_rd.mrr && exp_rd.expect_mask == '0) begin
-        if (alerts_sent != 0 && last_alert + 1 != cycle && !alert[3])
-          fail("hold mark not one cycle after the alert");
-      end else if (exp_valid) begin
+      if (exp_valid) begin
         int found;
         found = -1;
         checks++;
@@ -372,6 +355,82 @@ module tb_issue;
         foreach (reads[i]) if (reads[i].issue == cycle) fail("missing expected-read record");
       end
 
+      // Retry model: an alert outside a retry starts one, and every command that would retire in
+      // or after that cycle is returned by the sweep instead
+      if (banks_closed) retrying = 1'b0;
+      if (!retrying && |(alert & ~killed_now())) begin
+        retrying = 1'b1;
+        for (int t = int'(cycle) - int'(phy_cfg.alert_window); t <= int'(cycle); t++)
+        if (t >= 0) swept_wr[t] = 1'b1;
+        for (int t = int'(cycle) - int'(phy_cfg.ca_window); t <= int'(cycle); t++)
+        if (t >= 0) swept_row[t] = 1'b1;
+        for (int i = reads.size() - 1; i >= 0; i--) begin
+          if (reads[i].retire >= cycle) reads.delete(i);
+        end
+      end
+
+      if (accounting) begin
+        if (col_requeue_valid) begin
+          if (outstanding[col_requeue] == 0) fail("column requeue of a command not outstanding");
+          else outstanding[col_requeue]--;
+        end
+        if (row_retire.op == ROW_REFSB) refs_back++;
+        if (row_requeue.op == ROW_REFSB) refs_back++;
+        if (row_requeue.op == ROW_ACT || row_requeue.op == ROW_PREAB) fail("ACT or PREab requeued");
+        if (|alert_retry) retries_seen++;
+        if (banks_closed) closes_seen++;
+        if (phy_row[0].op == ROW_PREAB) begin
+          preab_seen++;
+          if (!close_ok_q[phy_row[0].rank]) fail("PREab before the bank timers allow it");
+        end
+      end else if (col_requeue_valid || row_requeue.op != ROW_NOP) begin
+        fail("requeue without a retry");
+      end
+
+      // WR retirement exactly alert_window cycles after the PHY, the rest ca_window after
+      if (cycle >= phase_start + phy_cfg.alert_window) begin
+        int unsigned from;
+        bit          want;
+        from = cycle - phy_cfg.alert_window;
+        want = wr_on_phy[from] && !swept_wr[from];
+        if (wr_retire_valid != want) begin
+          fail($sformatf("write retire %0b, expected %0b", wr_retire_valid, want));
+        end else if (wr_retire_valid) begin
+          checks++;
+          if (wr_retire != col_seen[from].entry) fail("write retire entry");
+          if (outstanding[wr_retire] == 0) fail("write retire of a command not outstanding");
+          else outstanding[wr_retire]--;
+        end
+      end
+      if (cycle >= phase_start + phy_cfg.ca_window) begin
+        int unsigned from;
+        bit          want;
+        from = cycle - phy_cfg.ca_window;
+        want = row_on_phy[from] && !swept_row[from];
+        if (want ? (row_retire != row_phy[from]) : (row_retire.op != ROW_NOP)) begin
+          fail("row retire");
+        end
+      end
+
+      // Reads retire in PHY order at their computed cycle
+      begin
+        int found;
+        found = -1;
+        foreach (reads[i]) if (reads[i].retire == cycle && reads[i].issue < cycle) found = i;
+        if (found >= 0 && !reads[found].mrr) begin
+          checks++;
+          if (!rd_retire_valid) begin
+            fail($sformatf("read issued %0d not retired at %0d", reads[found].issue, cycle));
+          end else begin
+            if (rd_retire != col_seen[reads[found].issue].entry) fail("read retire entry");
+            if (outstanding[rd_retire] == 0) fail("read retire of a command not outstanding");
+            else outstanding[rd_retire]--;
+          end
+        end else if (rd_retire_valid) begin
+          fail("unexpected read retire");
+        end
+      end
+
       // Stripes and MRR results
       if (stripe_valid || mrr_valid) begin
         read_t r;
@@ -381,7 +440,7 @@ module tb_issue;
           fail("stripe with no read");
         end else begin
           r = reads[0];
-          if (accounting ? (cycle > r.leave || cycle < r.issue + phy_cfg.alert_window + 2) : (r.leave != cycle)) begin
+          if (accounting ? (cycle > r.leave || cycle < r.retire + 2) : (r.leave != cycle)) begin
             fail($sformatf("read issued %0d left at %0d, expected %0d", r.issue, cycle, r.leave));
           end
           if (mrr_valid != r.mrr) fail("stripe kind");
@@ -408,6 +467,15 @@ module tb_issue;
         fail($sformatf("read issued %0d did not leave at %0d", reads[0].issue, cycle));
       end
     end
+  end
+
+  // Bank timers of the scheduler, as seen by the recovery PREab
+  logic [MaxRanks-1:0] close_ok_q;
+
+  always @(posedge clk) begin
+    close_ok_q <= close_ok;
+    #1;
+    for (int r = 0; r < MaxRanks; r++) close_ok[r] = ($urandom_range(3) != 0);
   end
 
   // PHY read data
@@ -438,7 +506,7 @@ module tb_issue;
     t = cycle + 1;
     r.issue = t;
     r.mrr = mrr;
-    r.tag = '{maint: cmd.maint, slot: cmd.slot};
+    r.tag = '{maint: cmd.maint, kind: cmd.kind, slot: cmd.slot};
     r.addr = cmd.addr;
     r.expect_mask = mask;
     // Channels that get no RD are erased
@@ -448,7 +516,8 @@ module tb_issue;
       if (chan_state[c] == CH_REBUILDING) r.erase_mask[c] = 1'b1;
     end
     r.missing = '0;
-    ready = phy_cfg.alert_window + 2;
+    r.retire = MaxCycles;
+    ready = 2;
     for (int c = 0; c < NumChannels; c++) begin
       phy_col_t col;
       col = '0;
@@ -470,8 +539,8 @@ module tb_issue;
         expected_orphans[c]++;
       end
     end
-    r.leave = max2(t + ready, last_leave + 1);
-    last_leave = r.leave;
+    r.ready = ready;
+    r.leave = MaxCycles;
     reads.push_back(r);
   endfunction
 
@@ -518,8 +587,17 @@ module tb_issue;
     end
   endtask
 
+  // A small line pool makes reads meet writes to their line
+  int unsigned line_pool = 0;
+
   function automatic dram_addr_t random_addr();
     dram_addr_t a;
+    if (line_pool != 0) begin
+      a = '0;
+      a.bank = BankWidth'($urandom_range(line_pool - 1));
+      a.row  = RowWidth'(7);
+      return a;
+    end
     a.rank = RankWidth'($urandom);
     a.bg   = BgWidth'($urandom);
     a.bank = BankWidth'($urandom);
@@ -603,8 +681,6 @@ module tb_issue;
   endtask
 
   task automatic check_retries();
-    if (holds_seen != alerts_sent)
-      fail($sformatf("%0d alerts, %0d hold marks", alerts_sent, holds_seen));
     if (retries_seen != alerts_sent)
       fail($sformatf("%0d alerts, %0d retry events", alerts_sent, retries_seen));
     if (closes_seen != alerts_sent)
@@ -613,13 +689,15 @@ module tb_issue;
   endtask
 
   task automatic start_phase(input string name, input int unsigned wrdata_lat,
-                             input int unsigned rd_lat_max, input int unsigned alert_window);
+                             input int unsigned rd_lat_max, input int unsigned alert_window,
+                             input int unsigned ca_window = 12);
     int unsigned errors_before;
     phase = name;
     rst_n = 1'b0;
     phy_cfg.wrdata_lat = 5'(wrdata_lat);
     phy_cfg.rd_lat_max = 6'(rd_lat_max);
     phy_cfg.alert_window = 6'(alert_window);
+    phy_cfg.ca_window = 6'((ca_window < alert_window) ? ca_window : alert_window);
     phy_cfg.retry_limit = 4'd4;
     for (int c = 0; c < NumChannels; c++) begin
       chan_state[c] = CH_HEALTHY;
@@ -640,12 +718,14 @@ module tb_issue;
     accounting = 1'b0;
     retrying = 1'b0;
     mrrs = 0;
-    foreach (swept[i]) swept[i] = 1'b0;
+    foreach (swept_wr[i]) swept_wr[i] = 1'b0;
+    foreach (swept_row[i]) swept_row[i] = 1'b0;
+    last_retire = 0;
+    line_pool = 0;
     foreach (outstanding[i]) outstanding[i] = 0;
     refs_sent = 0;
     refs_back = 0;
     alerts_sent = 0;
-    holds_seen = 0;
     retries_seen = 0;
     closes_seen = 0;
     preab_seen = 0;
@@ -690,7 +770,7 @@ module tb_issue;
     end_phase();
 
     // Back-to-back WRs at the longest write latency, mixed with reads
-    start_phase("wrdata_max_latency", 31, 24, 40);
+    start_phase("wrdata_max_latency", 31, 24, 32, 2);
     for (int i = 0; i < 40; i++)
     present(COL_WR, i[1], i[1] ? i % MdbDepth : i, random_addr(), ROW_ACT);
     traffic(300, 40, 40);
@@ -709,8 +789,18 @@ module tb_issue;
     drain_and_check(300);
     end_phase();
 
+    // Retirement later than the data, reset windows and rd_lat 10
+    start_phase("align_retire_limited", 8, 24, 24, 12);
+    for (int c = 0; c < NumChannels; c++) rd_lat[c] = 10;
+    for (int i = 0; i < 8; i++) begin
+      present(COL_RD, 1'b0, i, random_addr(), ROW_NOP);
+      idle_cycles(i);
+    end
+    drain_and_check(300);
+    end_phase();
+
     // Longest wait with a read every cycle
-    start_phase("align_full_queue", 12, 63, 63);
+    start_phase("align_full_queue", 12, 63, 32, 32);
     for (int c = 0; c < NumChannels; c++) rd_lat[c] = (c == 2) ? 1 : 63;
     for (int i = 0; i < 300; i++) present(COL_RD, i[2], i % 24, random_addr(), ROW_REFSB);
     drain_and_check(300);
@@ -767,6 +857,40 @@ module tb_issue;
     fork
       traffic(1200, 50, 25);
       alerts(4, 250);
+    join
+    drain_and_check(400);
+    check_retries();
+    end_phase();
+
+    // Reads held by writes to their line, and the reads behind them
+    start_phase("read_held_by_write", 6, 20, 24, 4);
+    for (int c = 0; c < NumChannels; c++) rd_lat[c] = 10;
+    line_pool = 3;
+    traffic(800, 45, 45);
+    drain_and_check(300);
+    end_phase();
+
+    // Alerts while reads are held by writes to their line
+    start_phase("retry_held_reads", 6, 20, 24, 4);
+    for (int c = 0; c < NumChannels; c++) rd_lat[c] = 10 + c;
+    line_pool = 2;
+    accounting = 1'b1;
+    fork
+      traffic(1200, 45, 45);
+      alerts(5, 200);
+    join
+    drain_and_check(400);
+    check_retries();
+    end_phase();
+
+    // Both windows at their floors, read latency at its maximum
+    start_phase("retry_window_floors", 11, 40, 12, 2);
+    for (int c = 0; c < NumChannels; c++) rd_lat[c] = 40;
+    line_pool = 4;
+    accounting = 1'b1;
+    fork
+      traffic(1000, 45, 40);
+      alerts(4, 220);
     join
     drain_and_check(400);
     check_retries();

@@ -17,6 +17,7 @@ module tb_sched;
   refresh_cfg_t rcfg;
   logic         enable;
   int           alert_window;
+  int           ca_window;
 
   string mode;
   int    run_cycles;
@@ -62,8 +63,11 @@ module tb_sched;
   logic [MaxRanks-1:0]    rank_sr;
   sched_col_t             col_cmd;
   phy_row_t               row_cmd;
-  logic                   col_retire_valid;
-  entry_id_t              col_retire;
+  logic                   rd_retire_valid;
+  entry_id_t              rd_retire;
+  logic                   wr_retire_valid;
+  entry_id_t              wr_retire;
+  logic [MaxRanks-1:0]    close_ok;
   logic                   col_requeue_valid;
   entry_id_t              col_requeue;
   logic                   pick_stop;
@@ -119,12 +123,15 @@ module tb_sched;
     .rank_self_refresh_o (rank_sr),
     .col_cmd_o           (col_cmd),
     .row_cmd_o           (row_cmd),
-    .col_retire_valid_i  (col_retire_valid),
-    .col_retire_i        (col_retire),
+    .rd_retire_valid_i   (rd_retire_valid),
+    .rd_retire_i         (rd_retire),
+    .wr_retire_valid_i   (wr_retire_valid),
+    .wr_retire_i         (wr_retire),
     .col_requeue_valid_i (col_requeue_valid),
     .col_requeue_i       (col_requeue),
     .pick_stop_i         (pick_stop),
     .banks_closed_i      (banks_closed),
+    .close_ok_o          (close_ok),
     .quiesce_req_i       (quiesce_req),
     .quiesce_ack_o       (quiesce_ack),
     .idle_o              (idle)
@@ -651,7 +658,7 @@ module tb_sched;
       mdb_rd_pending = 1'b1;
       mdb_rd_expect  = k;
     end
-    item.due   = cyc + 1 + alert_window;
+    item.due   = cyc + 1 + (col_cmd.entry.write ? alert_window : ca_window);
     item.entry = col_cmd.entry;
     item.valid = 1'b1;
     col_pipe.push_back(item);
@@ -710,7 +717,8 @@ module tb_sched;
     wr_req_valid      = 1'b0;
     mnt_req_valid     = 1'b0;
     mdb_wr_valid      = 1'b0;
-    col_retire_valid  = 1'b0;
+    rd_retire_valid   = 1'b0;
+    wr_retire_valid   = 1'b0;
     col_requeue_valid = 1'b0;
     banks_closed      = 1'b0;
     row_retire        = '0;
@@ -771,11 +779,34 @@ module tb_sched;
       end
       retry_phase = 0;
     end else begin
-      if (col_pipe.size() > 0 && col_pipe[0].due <= cyc) begin
-        col_retire_valid = 1'b1;
-        col_retire       = col_pipe[0].entry;
-        col_pipe.pop_front();
-        complete_entry(col_retire);
+      // Reads and writes retire out of order with each other, each kind in issue order
+      begin
+        int first_rd;
+        int first_wr;
+        first_rd = -1;
+        first_wr = -1;
+        foreach (col_pipe[i]) begin
+          if (col_pipe[i].entry.write && first_wr < 0) first_wr = i;
+          if (!col_pipe[i].entry.write && first_rd < 0) first_rd = i;
+        end
+        if (first_wr >= 0 && col_pipe[first_wr].due <= cyc) begin
+          wr_retire_valid = 1'b1;
+          wr_retire       = col_pipe[first_wr].entry;
+          complete_entry(wr_retire);
+        end
+        if (first_rd >= 0 && col_pipe[first_rd].due <= cyc) begin
+          rd_retire_valid = 1'b1;
+          rd_retire       = col_pipe[first_rd].entry;
+          complete_entry(rd_retire);
+        end
+        if (rd_retire_valid && wr_retire_valid) begin
+          col_pipe.delete((first_rd > first_wr) ? first_rd : first_wr);
+          col_pipe.delete((first_rd > first_wr) ? first_wr : first_rd);
+        end else if (rd_retire_valid) begin
+          col_pipe.delete(first_rd);
+        end else if (wr_retire_valid) begin
+          col_pipe.delete(first_wr);
+        end
       end
       if (row_pipe.size() > 0 && row_due[0] <= cyc) begin
         row_retire = row_pipe.pop_front();
@@ -999,7 +1030,7 @@ module tb_sched;
       if (pick_stop_q2) fail("row command after pick stop");
       check_row(row_cmd);
       row_pipe.push_back(row_cmd);
-      row_due.push_back(cyc + 1 + alert_window);
+      row_due.push_back(cyc + 1 + ca_window);
     end
 
     if (mdb_rd_check_q) begin
@@ -1209,6 +1240,7 @@ module tb_sched;
     scfg.pd_idle       = 12'd0;
     scfg.sr_req        = '0;
     alert_window       = 24;
+    ca_window          = 12;
     mnt_rate           = 0;
     hot_lines          = 0;
     rd_rate            = 100;
@@ -1245,6 +1277,7 @@ module tb_sched;
       rcfg.raa_ref_dec   = rcfg.raa_imt;
       rcfg.hot_threshold = ($urandom % 2) ? 16'(rnd(8, 48)) : 16'd0;
       alert_window       = rnd(8, 32);
+      ca_window          = rnd(2, alert_window);
       mnt_rate           = rnd(0, 20);
       hot_lines          = 16;
       rd_rate            = rnd(20, 100);
@@ -1375,8 +1408,10 @@ module tb_sched;
     mdb_wr_ue         = 1'b0;
     mdb_rd_en         = 1'b0;
     mdb_rd_slot       = '0;
-    col_retire_valid  = 1'b0;
-    col_retire        = '0;
+    rd_retire_valid   = 1'b0;
+    rd_retire         = '0;
+    wr_retire_valid   = 1'b0;
+    wr_retire         = '0;
     col_requeue_valid = 1'b0;
     col_requeue       = '0;
     pick_stop         = 1'b0;
