@@ -1,7 +1,4 @@
-// Init-list player, rebuild walk and the maintenance ports.
-// The player and the walk engine are separate units; this level merges walk and
-// scrub steps onto each scheduler's maintenance port, routes completions back
-// by kind, and captures MRR results for the status registers.
+// Init-list player, rebuild walk and the maintenance ports of both groups
 `include "sf_assert.svh"
 
 module sf_rebuild
@@ -9,6 +6,7 @@ module sf_rebuild
 (
     input logic                           clk_i,
     input logic                           rst_ni,
+    input logic                           enable_i,
     input rebuild_cfg_t                   rebuild_cfg_i,
     input pop_cfg_t                       pop_cfg_i,
     input chan_state_e  [NumChannels-1:0] chan_state_i,
@@ -37,9 +35,12 @@ module sf_rebuild
     output logic      [NumGroups-1:0] walk_active_o,
     output walk_pos_t [NumGroups-1:0] watermark_o,
 
-    // Join handshake through the register block
-    output logic join_req_o,
-    input  logic join_ack_i,
+    // Join handshake through the register block and the schedulers
+    output logic                 join_req_o,
+    input  logic                 join_ack_i,
+    output logic                 join_refresh_o,
+    input  logic [NumGroups-1:0] join_refresh_done_i,
+    input  logic                 quiesce_i,
 
     // Scrub steps from the RAS unit
     input  logic      [NumGroups-1:0] scrub_req_valid_i,
@@ -55,59 +56,86 @@ module sf_rebuild
     input  logic      [NumGroups-1:0] mnt_done_valid_i,
     input  mnt_done_t [NumGroups-1:0] mnt_done_i,
 
-    output rebuild_status_t status_o
+    output rebuild_status_t status_o,
+    output rebuild_end_t    rebuild_end_o
 );
 
-  // Init-list player
-  logic player_busy;
-  logic player_done;
+  // Init-list player; during a rebuild it starts from the walk and sends to c alone
+  logic                     player_busy;
+  logic                     player_done;
+  logic                     player_start;
+  logic                     player_isolate;
+  logic     [          2:0] rebuild_chan;
+  logic                     walk_start;
+  logic                     walk_busy;
+  logic     [NumGroups-1:0] player_valid;
+  inj_cmd_t [NumGroups-1:0] player_cmd;
+
+  assign player_start = walk_start || (rebuild_cfg_i.init_start && !walk_busy);
 
   sf_rebuild_player u_player (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .start_i    (rebuild_cfg_i.init_start),
+      .start_i    (player_start),
       .length_i   (rebuild_cfg_i.init_len),
       .rd_en_o    (init_rd_en_o),
       .rd_addr_o  (init_rd_addr_o),
       .rd_data_i  (init_rd_data_i),
-      .inj_valid_o(inj_valid_o),
-      .inj_cmd_o  (inj_cmd_o),
+      .inj_valid_o(player_valid),
+      .inj_cmd_o  (player_cmd),
       .inj_ready_i(inj_ready_i),
       .rewind_i   (player_rewind_i),
       .busy_o     (player_busy),
       .done_o     (player_done)
   );
 
+  always_comb begin
+    inj_valid_o = player_valid;
+    inj_cmd_o   = player_cmd;
+    if (player_isolate) begin
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        inj_cmd_o[g].chan_mask = NumChannels'(1'b1) << rebuild_chan;
+      end
+    end
+  end
+
   // Rebuild walk
   logic     [NumGroups-1:0]       step_valid;
   mnt_req_t [NumGroups-1:0]       step;
   logic     [NumGroups-1:0]       step_ready;
   logic     [NumGroups-1:0]       step_done_valid;
-  logic                           walk_busy;
   logic                           walk_done;
   logic     [NumGroups-1:0][31:0] walk_position;
 
   sf_rebuild_walk u_walk (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .rebuild_cfg_i    (rebuild_cfg_i),
-      .pop_cfg_i        (pop_cfg_i),
-      .chan_state_i     (chan_state_i),
-      .join_req_o       (join_req_o),
-      .join_ack_i       (join_ack_i),
-      .set_valid_o      (rb_set_valid_o),
-      .set_chan_o       (rb_set_chan_o),
-      .set_state_o      (rb_set_state_o),
-      .active_o         (walk_active_o),
-      .watermark_o      (watermark_o),
-      .step_valid_o     (step_valid),
-      .step_o           (step),
-      .step_ready_i     (step_ready),
-      .step_done_valid_i(step_done_valid),
-      .step_done_i      (mnt_done_i),
-      .busy_o           (walk_busy),
-      .done_o           (walk_done),
-      .position_o       (walk_position)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enable_i           (enable_i),
+      .rebuild_cfg_i      (rebuild_cfg_i),
+      .pop_cfg_i          (pop_cfg_i),
+      .chan_state_i       (chan_state_i),
+      .player_start_o     (walk_start),
+      .player_isolate_o   (player_isolate),
+      .chan_o             (rebuild_chan),
+      .player_busy_i      (player_busy),
+      .join_req_o         (join_req_o),
+      .join_ack_i         (join_ack_i),
+      .join_refresh_o     (join_refresh_o),
+      .join_refresh_done_i(join_refresh_done_i),
+      .set_valid_o        (rb_set_valid_o),
+      .set_chan_o         (rb_set_chan_o),
+      .set_state_o        (rb_set_state_o),
+      .active_o           (walk_active_o),
+      .watermark_o        (watermark_o),
+      .step_valid_o       (step_valid),
+      .step_o             (step),
+      .step_ready_i       (step_ready),
+      .step_done_valid_i  (step_done_valid),
+      .step_done_i        (mnt_done_i),
+      .busy_o             (walk_busy),
+      .done_o             (walk_done),
+      .position_o         (walk_position),
+      .end_o              (rebuild_end_o)
   );
 
   // Maintenance ports
@@ -119,6 +147,7 @@ module sf_rebuild
         .walk_req_i        (step[g]),
         .walk_ready_o      (step_ready[g]),
         .walk_done_valid_o (step_done_valid[g]),
+        .quiesce_i         (quiesce_i),
         .scrub_valid_i     (scrub_req_valid_i[g]),
         .scrub_req_i       (scrub_req_i[g]),
         .scrub_ready_o     (scrub_req_ready_o[g]),
@@ -142,7 +171,12 @@ module sf_rebuild
     end else begin
       for (int unsigned g = 0; g < NumGroups; g++) begin
         if (mrr_valid_i[g]) begin
-          mrr_q[g] <= mrr_data_i[g];
+          // A rebuild list reads the rebuilt channel alone, so the others keep their values
+          for (int unsigned c = 0; c < NumChannels; c++) begin
+            if (!walk_busy || rebuild_chan == 3'(c)) begin
+              mrr_q[g][c] <= mrr_data_i[g][c];
+            end
+          end
         end
       end
     end

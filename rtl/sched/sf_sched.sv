@@ -39,6 +39,7 @@ module sf_sched
     input  logic [MdbIdxWidth-1:0] mdb_wr_slot_i,
     input  logic [  LineWidth-1:0] mdb_wr_data_i,
     input  logic                   mdb_wr_ue_i,
+    input  logic                   mdb_wr_mismatch_i,
     input  logic                   mdb_rd_en_i,
     input  logic [MdbIdxWidth-1:0] mdb_rd_slot_i,
     output logic [  LineWidth-1:0] mdb_rd_data_o,
@@ -52,17 +53,25 @@ module sf_sched
     output phy_row_t   row_cmd_o,
 
     // Retirement and retry from the issue stage
-    input logic      col_retire_valid_i,
-    input entry_id_t col_retire_i,
-    input logic      col_requeue_valid_i,
-    input entry_id_t col_requeue_i,
-    input logic      pick_stop_i,
-    input logic      banks_closed_i,
+    input  logic                     rd_retire_valid_i,
+    input  entry_id_t                rd_retire_i,
+    input  logic                     wr_retire_valid_i,
+    input  entry_id_t                wr_retire_i,
+    input  logic                     col_requeue_valid_i,
+    input  entry_id_t                col_requeue_i,
+    input  logic                     pick_stop_i,
+    input  logic                     banks_closed_i,
+    output logic      [MaxRanks-1:0] close_ok_o,
 
     // Quiesce for a timing-set commit or a rebuild join
     input  logic quiesce_req_i,
     output logic quiesce_ack_o,
-    output logic idle_o
+    output logic idle_o,
+
+    // Rebuild join: wake every rank, then one REFab per rank while quiesced
+    input  logic join_i,
+    input  logic join_refresh_i,
+    output logic join_refresh_done_o
 );
 
   localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1);
@@ -181,6 +190,9 @@ module sf_sched
   dram_addr_t                   wb_addr;
   logic                         wb_poison;
   logic                         maint_busy;
+  mnt_kind_e  [ MaintDepth-1:0] maint_kind;
+  logic       [   MaxRanks-1:0] present_ranks;
+  row_pick_t                    row_next;
 
   sf_sched_maint u_maint (
       .clk_i             (clk_i),
@@ -201,18 +213,20 @@ module sf_sched
       .wb_slot_o         (wb_slot),
       .wb_addr_o         (wb_addr),
       .wb_poison_o       (wb_poison),
-      .wr_retire_valid_i (col_retire_valid_i && col_retire_i.write),
-      .wr_retire_maint_i (col_retire_i.maint),
-      .wr_retire_idx_i   (col_retire_i.idx),
+      .wr_retire_valid_i (wr_retire_valid_i),
+      .wr_retire_maint_i (wr_retire_i.maint),
+      .wr_retire_idx_i   (wr_retire_i.idx),
       .mdb_wr_valid_i    (mdb_wr_valid_i),
       .mdb_wr_slot_i     (mdb_wr_slot_i),
       .mdb_wr_data_i     (mdb_wr_data_i),
       .mdb_wr_ue_i       (mdb_wr_ue_i),
+      .mdb_wr_mismatch_i (mdb_wr_mismatch_i),
       .mdb_rd_en_i       (mdb_rd_en_i),
       .mdb_rd_slot_i     (mdb_rd_slot_i),
       .mdb_rd_data_o     (mdb_rd_data_o),
       .mnt_done_valid_o  (mnt_done_valid_o),
       .mnt_done_o        (mnt_done_o),
+      .kind_o            (maint_kind),
       .busy_o            (maint_busy)
   );
 
@@ -282,7 +296,8 @@ module sf_sched
       .any_ok_o      (any_ok),
       .ref_ok_o      (ref_ok),
       .exit_ok_o     (exit_ok),
-      .faw_room_o    (faw_room)
+      .faw_room_o    (faw_room),
+      .close_ok_o    (close_ok_o)
   );
 
   function automatic logic alloc_hit(input dram_addr_t addr);
@@ -352,14 +367,14 @@ module sf_sched
   logic                  requeue_rd;
   logic                  requeue_wr;
 
-  assign retire_rd = col_retire_valid_i && !col_retire_i.write;
-  assign retire_wr = col_retire_valid_i && col_retire_i.write;
+  assign retire_rd = rd_retire_valid_i;
+  assign retire_wr = wr_retire_valid_i;
   assign requeue_rd = col_requeue_valid_i && !col_requeue_i.write;
   assign requeue_wr = col_requeue_valid_i && col_requeue_i.write;
-  assign retire_rd_idx  = col_retire_i.maint ? RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(col_retire_i.idx)
-                                             : RdIdxWidth'(col_retire_i.idx);
-  assign retire_wr_idx  = col_retire_i.maint ? WrIdxWidth'(WriteQueueDepth) + col_retire_i.idx
-                                             : col_retire_i.idx;
+  assign retire_rd_idx  = rd_retire_i.maint ? RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(rd_retire_i.idx)
+                                            : RdIdxWidth'(rd_retire_i.idx);
+  assign retire_wr_idx  = wr_retire_i.maint ? WrIdxWidth'(WriteQueueDepth) + wr_retire_i.idx
+                                            : wr_retire_i.idx;
   assign requeue_rd_idx = col_requeue_i.maint ? RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(col_requeue_i.idx)
                                               : RdIdxWidth'(col_requeue_i.idx);
   assign requeue_wr_idx = col_requeue_i.maint ? WrIdxWidth'(WriteQueueDepth) + col_requeue_i.idx
@@ -607,6 +622,9 @@ module sf_sched
     if (wb_valid) begin
       rank_busy[wb_addr.rank] = 1'b1;
     end
+    if (join_i) begin
+      rank_busy = rank_busy | present_ranks;
+    end
   end
 
   sf_sched_rank u_rank (
@@ -789,7 +807,7 @@ module sf_sched
     end else begin
       col_q  <= col_pick;
       col_qq <= col_q;
-      row_q  <= row_pick;
+      row_q  <= row_next;
       row_qq <= row_q;
 
       col_cmd_q.op    <= !col_pick.valid ? COL_NOP : col_pick.write ? COL_WR : COL_RD;
@@ -814,7 +832,16 @@ module sf_sched
     end
   end
 
-  assign col_cmd_o = col_cmd_q;
+  // Step kind of a maintenance command, from the step's slot
+  always_comb begin
+    logic [MdbIdxWidth-1:0] step;
+    col_cmd_o = col_cmd_q;
+    step      = col_cmd_q.slot[MdbIdxWidth-1:0];
+    col_cmd_o.kind = MNT_SCRUB_PATROL;
+    if (col_cmd_q.maint && step < MdbIdxWidth'(MaintDepth)) begin
+      col_cmd_o.kind = maint_kind[step];
+    end
+  end
   always_comb begin
     row_cmd_o = row_q.cmd;
     if (!row_q.valid) begin
@@ -822,6 +849,83 @@ module sf_sched
       row_cmd_o.op = ROW_NOP;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Rebuild join refresh
+  // ---------------------------------------------------------------------------
+
+  // Once quiesced for a join, every populated rank that is not in self-refresh gets one REFab
+  // through the row pick, so bank timing, refresh and RAA bookkeeping all see it. Sends are
+  // spaced by a few cycles so the rank summaries include the previous one.
+  localparam logic [1:0] JoinGap = 2'd3;
+
+  logic [MaxRanks-1:0]  join_owed_q;
+  logic                 join_seen_q;
+  logic [1:0]           join_gap_q;
+  logic                 join_cmd_q;
+  logic                 join_awake;
+  logic [RankWidth-1:0] join_rank;
+  logic                 join_ready;
+  logic                 join_send;
+
+  always_comb begin
+    case ({pop_cfg_i.two_dimms, pop_cfg_i.two_ranks})
+      2'b00:   present_ranks = 4'b0001;
+      2'b11:   present_ranks = 4'b1111;
+      default: present_ranks = 4'b0011;
+    endcase
+    join_rank = '0;
+    for (int r = MaxRanks - 1; r >= 0; r--) begin
+      if (join_owed_q[r]) begin
+        join_rank = RankWidth'(unsigned'(r));
+      end
+    end
+  end
+
+  assign join_awake = (present_ranks & ~rank_self_refresh_o & ~rank_active) == '0;
+  assign join_ready = all_closed[join_rank] && all_act_ok[join_rank] && any_ok[join_rank]
+                   && ref_ok[join_rank];
+  assign join_send = join_refresh_i && join_seen_q && quiesce_ack_q && join_owed_q != '0
+                  && join_gap_q == '0 && !pick_stop_i && !stall_q && join_ready;
+
+  always_comb begin
+    row_next = row_pick;
+    if (join_send) begin
+      row_next          = '0;
+      row_next.valid    = 1'b1;
+      row_next.cmd.op   = ROW_REFAB;
+      row_next.cmd.rank = join_rank;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_owed_q <= '0;
+      join_seen_q <= 1'b0;
+      join_gap_q  <= '0;
+      join_cmd_q  <= 1'b0;
+    end else begin
+      if (!join_refresh_i) begin
+        join_owed_q <= '0;
+        join_seen_q <= 1'b0;
+      end else if (!join_seen_q) begin
+        join_owed_q <= present_ranks & ~rank_self_refresh_o;
+        join_seen_q <= 1'b1;
+      end else if (join_send) begin
+        join_owed_q[join_rank] <= 1'b0;
+      end
+      join_gap_q <= join_send ? JoinGap : (join_gap_q != '0) ? join_gap_q - 1'b1 : '0;
+      join_cmd_q <= join_send;
+    end
+  end
+
+  assign join_refresh_done_o = join_refresh_i && join_seen_q && join_owed_q == '0
+                            && join_gap_q == '0;
+
+  `SF_ASSERT_NEVER(JoinRefreshBesidePick, join_send && (row_pick.valid || col_pick.valid), clk_i,
+                   rst_ni)
+  `SF_ASSERT_NEVER(JoinRefreshWithoutJoin, join_refresh_i && !join_i, clk_i, rst_ni)
+  `SF_COVER(JoinRefreshSent, join_send, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Write buffer return, quiesce and idle
@@ -832,8 +936,8 @@ module sf_sched
       wdb_free_valid_o <= 1'b0;
       wdb_free_slot_o  <= '0;
     end else begin
-      wdb_free_valid_o <= retire_wr && !col_retire_i.maint;
-      wdb_free_slot_o  <= WdbIdxWidth'(col_retire_i.idx);
+      wdb_free_valid_o <= retire_wr && !wr_retire_i.maint;
+      wdb_free_slot_o  <= WdbIdxWidth'(wr_retire_i.idx);
     end
   end
 
@@ -847,7 +951,9 @@ module sf_sched
     end else begin
       quiesce_ack_q <= quiesce_req_i && (quiesce_ack_q
                     || (&all_closed && pipe_empty && !rd_any_issued && !wr_any_issued
-                        && !col_retire_valid_i && !col_pick.valid && !row_pick.valid));
+                        && !rd_retire_valid_i && !wr_retire_valid_i && !col_pick.valid
+                        && !row_pick.valid
+                        && (!join_i || join_awake)));
       idle_o        <= !rd_any_valid && !wr_any_valid && !maint_busy
                     && !enq_rd_q.valid && !enq_wr_q.valid && !enq_mnt_q.valid
                     && !rd_accept && !wr_accept && !mnt_accept;
@@ -872,14 +978,20 @@ module sf_sched
   `SF_ASSERT_NEVER(EntryBeforeEnable,
                    !enable_i && row_q.valid && row_q.cmd.op inside {ROW_PDE, ROW_SRE}, clk_i, rst_ni)
   `SF_COVER(ReadHold, read_hold_q, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(PickWhileAcked, quiesce_ack_q && (col_q.valid || row_q.valid), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(PickWhileAcked, quiesce_ack_q && (col_q.valid || (row_q.valid && !join_cmd_q)),
+                   clk_i, rst_ni)
   `SF_ASSERT_KNOWN(ColCmdKnown, col_cmd_o.op, clk_i, rst_ni)
   `SF_ASSERT_KNOWN(RowCmdKnown, row_cmd_o.op, clk_i, rst_ni)
   `SF_COVER(WriteMode, write_mode_q, clk_i, rst_ni)
   `SF_COVER(QuiesceAck, quiesce_ack_q, clk_i, rst_ni)
 
+  `SF_ASSERT_NEVER(
+      RetireLaneMismatch,
+      (rd_retire_valid_i && rd_retire_i.write) || (wr_retire_valid_i && !wr_retire_i.write), clk_i,
+      rst_ni)
+
   logic unused;
-  assign unused = ^{rd_pend_count, rd_lookup_found, rd_lookup_idx, rd_lookup_issued, rd_free_onehot, rd_valid[NumRdEntries-1:ReadQueueDepth],
+  assign unused = ^{rd_retire_i.write, wr_retire_i.write, rd_pend_count, rd_lookup_found, rd_lookup_idx, rd_lookup_issued, rd_free_onehot, rd_valid[NumRdEntries-1:ReadQueueDepth],
                     wr_valid[NumWrEntries-1:WriteQueueDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
 
 endmodule

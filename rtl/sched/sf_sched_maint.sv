@@ -43,14 +43,16 @@ module sf_sched_maint
     input  logic [MdbIdxWidth-1:0] mdb_wr_slot_i,
     input  logic [  LineWidth-1:0] mdb_wr_data_i,
     input  logic                   mdb_wr_ue_i,
+    input  logic                   mdb_wr_mismatch_i,
     input  logic                   mdb_rd_en_i,
     input  logic [MdbIdxWidth-1:0] mdb_rd_slot_i,
     output logic [  LineWidth-1:0] mdb_rd_data_o,
 
     // Results
-    output logic      mnt_done_valid_o,
-    output mnt_done_t mnt_done_o,
-    output logic      busy_o
+    output logic                       mnt_done_valid_o,
+    output mnt_done_t                  mnt_done_o,
+    output mnt_kind_e [MaintDepth-1:0] kind_o,
+    output logic                       busy_o
 );
 
   // Step table
@@ -63,6 +65,7 @@ module sf_sched_maint
   logic        [ MaintDepth-1:0]                  dirty_retired_q;
   logic        [ MaintDepth-1:0]                  dropped_q;
   logic        [ MaintDepth-1:0]                  poison_q;
+  logic        [ MaintDepth-1:0]                  mismatch_q;
   logic        [ MaintDepth-1:0]                  done_q;
   mnt_result_e [ MaintDepth-1:0]                  result_q;
 
@@ -70,6 +73,7 @@ module sf_sched_maint
   logic                                           wb_valid_q;
   logic        [MdbIdxWidth-1:0]                  wb_slot_q;
   logic                                           wb_ue_q;
+  logic                                           wb_mismatch_q;
 
   // Acceptance
   logic        [ MaintDepth-1:0]                  free;
@@ -125,10 +129,12 @@ module sf_sched_maint
       wb_valid_q <= 1'b0;
       wb_slot_q  <= '0;
       wb_ue_q    <= 1'b0;
+      wb_mismatch_q <= 1'b0;
     end else begin
       wb_valid_q <= mdb_wr_valid_i;
       wb_slot_q  <= mdb_wr_slot_i;
       wb_ue_q    <= mdb_wr_ue_i;
+      wb_mismatch_q <= mdb_wr_mismatch_i;
     end
   end
 
@@ -146,6 +152,7 @@ module sf_sched_maint
       dirty_retired_q <= '0;
       dropped_q       <= '0;
       poison_q        <= '0;
+      mismatch_q      <= '0;
       done_q          <= '0;
     end else begin
       for (int unsigned k = 0; k < MaintDepth; k++) begin
@@ -158,6 +165,7 @@ module sf_sched_maint
           dirty_retired_q[k] <= 1'b0;
           dropped_q[k]       <= 1'b0;
           poison_q[k]        <= 1'b0;
+          mismatch_q[k]      <= 1'b0;
           done_q[k]          <= 1'b0;
         end else begin
           if (read_alloc_valid_i && read_alloc_slot_i == MdbIdxWidth'(k)) begin
@@ -177,6 +185,7 @@ module sf_sched_maint
           if (wb_valid_q && wb_slot_q == MdbIdxWidth'(k)) begin
             conflict_q[k] <= 1'b0;
             poison_q[k]   <= wb_ue_q;
+            mismatch_q[k] <= wb_mismatch_q;
             dropped_q[k]  <= wb_drop_o;
           end
 
@@ -210,11 +219,12 @@ module sf_sched_maint
       mnt_done_o.addr     <= addr_q[done_slot];
       mnt_done_o.kind     <= kind_q[done_slot];
       mnt_done_o.result   <= result_q[done_slot];
-      mnt_done_o.mismatch <= 1'b0;
+      mnt_done_o.mismatch <= mismatch_q[done_slot];
     end
   end
 
   assign busy_o = |busy_q;
+  assign kind_o = kind_q;
 
   // Data buffer
   sf_ram_1r1w #(
