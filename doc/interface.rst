@@ -174,7 +174,7 @@ Step                                          Cycles
 AR handshake to the request at the scheduler  4
 scheduler and DRAM (pick, ACT, tRCD, RD)      depends on bank state and timing
 RD at t to the stripe leaving alignment       see read alignment
-stripe to the line in the return buffer       5 (three decoder and two RAIM stages)
+stripe to the line in the return buffer       6 (three decoder and three RAIM stages)
 line in the return buffer to first R beat     4
 ============================================= =========================================
 
@@ -356,31 +356,32 @@ suspect      c was suspect, or was blamed and differs in more than one unmarked
 rebuilt      c was rebuilt from the other four
 ============ ===================================================================
 
-For the line it holds ``mismatch`` (the five codewords did not XOR to zero
+For the line it holds ``source`` (the reader of the line, as the error log's
+SOURCE field gives it), ``mismatch`` (the five codewords did not XOR to zero
 with E empty), ``unblamed`` (that mismatch made the line UE) and ``ue``.
 Corrections of marked devices are not reported.
 
 Read alignment
 --------------
 
-sf_align releases a stripe to the decoders when every expected channel has
-delivered its burst and the read has retired (``alert_window`` cycles after
-issue without a retry), or at the deadline ``max(rd_lat_max, alert_window)``
-cycles after issue with the late channels marked missing. A killed or
-isolated channel is not expected. For a read whose RD reaches the PHY in
-cycle t, the stripe leaves alignment in cycle
+sf_align releases a stripe to the decoders once its read has retired and
+every expected channel has delivered its burst. A retired read whose data is
+still incomplete ``rd_lat_max`` cycles after issue leaves then, with the late
+channels marked missing. A killed or isolated channel is not expected. For a
+read whose RD reaches the PHY in cycle t and retires in cycle t + r (r is
+``ca_window`` unless the read was held, see alert retry), the stripe leaves
+alignment in cycle
 
-``t + max(alert_window + 2, rd_lat[c] + 2)``, with c over the expected
-channels, or ``t + max(alert_window, rd_lat_max) + 2`` when a channel is
-missing.
+``t + max(r, rd_lat[c]) + 2``, with c over the expected channels, or
+``t + max(r, rd_lat_max) + 2`` when a channel is missing.
 
 The two extra cycles are the write and read of the per-channel burst buffer.
 Stripes leave in issue order, one per cycle at most. With the reset values
-(``ALERT_WINDOW`` 24, ``RD_LAT_MAX`` 24) and ``rd_lat`` of 10 on every
-channel, a read issued in cycle 100 leaves alignment in cycle 126. Holding data until retirement keeps data of
-a read that a retry will discard from ever reaching a host or the RAS unit.
-Read data that arrives with no expected read is dropped and reported as an
-orphan.
+(``CA_WINDOW`` 12, ``RD_LAT_MAX`` 24) and ``rd_lat`` of 10 on every channel,
+a read issued in cycle 100 leaves alignment in cycle 114. Holding data until
+retirement keeps data of a read that a retry will discard from ever reaching
+a host or the RAS unit. Read data that arrives with no expected read is
+dropped and reported as an orphan.
 
 Address map
 ===========
@@ -533,7 +534,11 @@ rising alert at ``phy_alert_i``. ``L_CRC`` is the most cycles from the cycle
 after the write data to the rising write-CRC alert. WRDATA_LAT cannot go
 below 3 because the line is read from its buffer slot, XORed into parity and
 encoded on its way to the PHY. The slot is freed when the WR retires, so
-ALERT_WINDOW must cover the write data as well. The testbench PHY and DIMM models use
+ALERT_WINDOW must cover the write data as well. CA_WINDOW only has to cover
+the CA-parity alert, because a command that a DIMM drops during the block
+time of another command's CA-parity error was issued after that command, so
+the retry has started before it can retire. Unloaded read latency grows one
+for one with CA_WINDOW above ``rd_lat``. The testbench PHY and DIMM models use
 ``rd_lat[c]`` from 8 to RD_LAT_MAX, fixed for a run, and ``L_CA`` and
 ``L_CRC`` from 1 to 12.
 
@@ -649,30 +654,67 @@ self-refresh.
 Alert retry
 ===========
 
-Every command enters the replay buffer (64 entries) with its source and cycle.
-A command that appeared on the PHY in cycle t retires in cycle
-``t + alert_window`` if no unmasked alert was high in cycles t + 1 to
-``t + alert_window`` and no retry is running. The alert does not say which
-subchannel or command failed, so a retry covers every unretired command of
-both groups:
+Every command enters the replay buffer (64 entries) with its source and the
+cycle it appeared on the PHY, and stays there until it retires. Retirement is
+what makes a command final: a retired read may deliver its data, a retired WR
+frees its write buffer slot and counts for the rebuild watermark and the
+maintenance dirty check, and a retired REF or RFM applies its RAA reduction.
+A command that appeared on the PHY in cycle t retires in the first cycle, at
+or after the cycle in the table, in which no unmasked alert is high and no
+retry is running.
+
+=============================== ================================================
+Command                         Earliest retirement
+=============================== ================================================
+WR                              ``t + alert_window``
+RD                              ``t + ca_window``, and not before every WR of
+                                the same line that appeared on the PHY before
+                                it and had not retired in cycle t
+MRR                             ``t + ca_window``
+every other command             ``t + ca_window``
+=============================== ================================================
+
+A CA-parity alert for a command has arrived by ``t + ca_window``, but a
+write-CRC alert can come up to ``alert_window`` after the WR. A read issued
+after an unretired write to its line (same rank, bank group, bank, row and
+column) is therefore held until that write retires, whichever of the two was
+enqueued first. Otherwise the read could deliver a mix of the old and new
+line when the write fails on one channel.
+
+Reads (RD and MRR, from the scheduler or the init-list player) retire in the
+order they appeared on the PHY, at most one per cycle, so a read held by a
+write also holds every later read. Retirement of reads, of writes and of the
+other commands is otherwise independent, so up to three commands can retire
+in one cycle. For example, with ``ca_window`` 12 and ``alert_window`` 24, a
+WR to line L in cycle 100 and a RD to L in cycle 104 retire in cycles 124 and
+124, a RD to another line in cycle 105 retires in cycle 125 and a PRE in
+cycle 105 retires in cycle 117.
+
+The alert does not say which subchannel or command failed, so a retry covers
+every unretired command of both groups:
 
 1. When any unmasked alert is high, both groups stop picking and retirement
    stops. If the alert is first high in cycle a, no command reaches the PHY
-   after cycle a + 1 until step 4. The groups then wait until
-   ``alert_window`` cycles have passed since the last command that reached
-   the PHY, so every alert for issued commands has arrived.
-2. Read data of every retired read is allowed to arrive and sf_align delivers
-   it. Data of reads still in the window is discarded and sf_align is flushed.
-3. Every command in the window goes back to its source. Queue entries become
+   after cycle a + 1 until step 4. The groups then wait until at least
+   ``alert_window`` cycles have passed since the alert first rose and since
+   the last command that reached the PHY, and at least ``rd_lat_max`` cycles
+   since the last RD or MRR, so that every alert for issued commands and
+   every burst of an issued read has arrived. Both groups end the wait in the
+   same cycle.
+2. sf_align delivers every retired read, with the channels that returned no
+   data marked missing. Data of reads that have not retired is discarded and
+   sf_align is flushed.
+3. Every unretired command goes back to its source. Queue entries become
    pending again with their blockers, REF and RFM are owed again, and the
-   init-list player rewinds to the first entry in the window. ACT and PRE are
-   regenerated rather than replayed.
-4. A PREab goes, one per cycle and obeying the same timing as any PREab, to
-   every rank that has had an ACT since its last PREab, REFab or RFMab and is
-   not in power-down or self-refresh. All banks are marked closed and picking
-   resumes.
-   Until every write returned in step 3 has issued again, the group issues no
-   read, host or maintenance.
+   init-list player rewinds to the first of its entries that had not
+   retired. ACT and PRE are regenerated rather than replayed.
+4. A PREab goes to every rank that has had an ACT since its last PREab, REFab
+   or RFMab and is not in power-down or self-refresh, at most one per cycle
+   and group. Each waits until tRAS, tRTP and tWR of every bank of the rank,
+   and any refresh or RFM time still running in the rank, have passed, counted
+   from every command that reached the PHY, returned ones included. All banks
+   are then marked closed and picking resumes. Until every write returned in
+   step 3 has issued again, the group issues no read, host or maintenance.
 
 The last rule matters because a returned write may have reached some
 channels and not others. A read of such a torn stripe, even one accepted
@@ -687,6 +729,10 @@ count reaches ``RETRY_LIMIT`` is killed and its alert masked. This kill
 happens even when another channel is already killed. Any other alert still
 asserted starts the next retry at once. Every retry charges the channel bucket
 of each channel whose alert started it and sets ``IRQ_STATUS.ALERT``.
+
+Because step 1 waits ``alert_window`` after the alert rose, a retry never
+ends while a single legal alert pulse (at most 12 cycles) is still high, so a
+healthy channel is charged once per alert and never reaches its retry limit.
 
 RAS
 ===
@@ -736,18 +782,101 @@ becomes ISOLATED loses its marks in every group and rank.
 Scrub
 -----
 
-Patrol scrub (``RAS_CTRL.PATROL``) sends one maintenance step per group every
-``RAS_PATROL.INTERVAL`` cycles, walking the group's lines in order. A host
-read with an unmarked correction, or with a suspect channel rebuilt from
-parity, queues a demand scrub of its line (``RAS_CTRL.DEMAND``), through a
-filter of recent lines and a cap of ``DEMAND_CAP`` per 1024 cycles.
-Reconstructions of killed or rebuilding channels and corrections of marked
-devices queue none. A maintenance step reads the line and writes the corrected
-line back as a full stripe to every channel in service, under the dirty check
-given in the host interface rules. The dirty check covers every host write
-enqueued from the maintenance read's enqueue up to and including the cycle in
-which the read's data leaves sf_align, where the write-back is decided. A UE
-line is not written back by a scrub.
+A scrub step reads one line through the maintenance path and writes the
+corrected line back as a full stripe to every channel in service, under the
+dirty check given in the host interface rules. The dirty check covers every
+host write enqueued from the maintenance read's enqueue up to and including
+the cycle in which the write-back enters the write queue, where it is decided.
+A UE line is not written back by a scrub. The read gives a decode event like
+any other, so it is counted, logged and charged to the buckets as a host read
+would be, with SOURCE 1 for patrol and 2 for demand scrub.
+
+The maintenance port of each group takes rebuild walk steps first, then
+demand scrubs, then patrol steps. Scrub steps wait while the walk or a
+quiesce holds the port, as described under channel states and rebuild.
+
+Patrol
+~~~~~~
+
+Each group has a patrol position that walks its populated lines in the order
+of ``walk_pos_t`` (rank, row, col, bank, bg, with bg lowest): bank groups 0 to
+``2^BG_LOG2 - 1``, banks 0 to ``2^BANK_LOG2 - 1``, columns 0 to 127, rows 0 to
+``2^ROW_BITS - 1`` and ranks 0 to ``ranks - 1``. After the last line it wraps
+to the first, where every coordinate is zero. Reset puts both positions on
+the first line, so after n patrol steps of a group the first n lines in this
+order have been visited.
+
+While ``RAS_CTRL.PATROL`` is set, a group offers its next patrol step once
+``RAS_PATROL.INTERVAL`` cycles have passed since its previous patrol step was
+accepted (since reset for the first one), and an INTERVAL of 0 behaves as 1.
+A step that waits for the port keeps its place, and the interval is counted
+from its acceptance. Clearing PATROL stops new steps, and the position is
+kept. For example, with the reset INTERVAL of 4096 one rank of 16 Gb devices
+(2^28 lines per group) takes about 46 minutes per pass at 400 MHz.
+
+Writing 1 to ``PATROL_CMD.START`` runs one full pass of both groups:
+
+1. ``PATROL_STATUS.BUSY`` is set, DONE is cleared and ``PATROL_MISMATCH`` is
+   cleared.
+2. No patrol step is offered until every patrol step in flight has completed.
+   Then both positions move to the first line.
+3. Each group sends its lines in order at the interval, whether PATROL is set
+   or not, and stops after its last line.
+4. When both groups have sent their last line and every step of the pass has
+   completed, BUSY clears and DONE is set. Patrol then continues from the
+   first line if PATROL is set.
+
+A START during a pass restarts the pass from step 1. Changing POP while
+patrol or a pass runs is not supported.
+
+A line's parity check fails when its decode event has ``mismatch`` set or
+names a suspect channel. A line that was never written fails it too, because
+its key is wrong in every channel. ``PATROL_MISMATCH`` adds one for every line
+of a pass whose parity check fails, so after a pass it holds the number of
+such lines in the array. Patrol lines outside a pass, including those still
+in flight at START, are not counted.
+
+Demand scrub
+~~~~~~~~~~~~
+
+With ``RAS_CTRL.DEMAND`` set, a host read asks for a demand scrub of its line
+when the line is not UE and some channel that is HEALTHY or REBUILDING, at the
+time the RAS unit takes the event, has either an unmarked correction (result
+CORRECTED for a device that is not marked) or was rebuilt as suspect. A read
+that only rebuilt a KILLED, ISOLATED or REBUILDING channel erased by the
+watermark, or only used marks, asks for none. Scrub reads never ask for one.
+
+A request is queued when all three of these hold, and dropped otherwise:
+
+* its line is not among the last 16 lines queued in its group (the
+  recent-line filter);
+* fewer than ``RAS_CTRL.DEMAND_CAP`` demand scrubs have been queued, both
+  groups together, in the current window of 1024 cycles. Windows follow each
+  other from reset, and a DEMAND_CAP of 0 queues none;
+* the group's demand queue, which holds four requests, has room.
+
+When both groups ask in one cycle, group 0 is taken first. ``DEMAND_QUEUED``
+adds one per queued request and ``DEMAND_DROPPED`` one per dropped request.
+A dropped request does not enter the filter. The filter is not cleared when
+a scrub completes, so a line read again with the same correction is scrubbed
+again only after 16 other lines of its group have been queued.
+
+Scrub counters
+~~~~~~~~~~~~~~
+
+=============== ===============================================================
+Counter         Adds one per
+=============== ===============================================================
+PATROL_STEPS    completed patrol step of either group, whatever its result
+PATROL_MISMATCH line of a pass whose parity check fails
+DEMAND_QUEUED   demand scrub request queued
+DEMAND_DROPPED  demand scrub request dropped by the filter, the cap or a full
+                queue
+SCRUB_WRITES    patrol or demand write-back that retired
+=============== ===============================================================
+
+These counters saturate and are cleared by reset, and ``PATROL_MISMATCH``
+also by ``PATROL_CMD.START``.
 
 Error log, counters and interrupt
 ---------------------------------
@@ -785,9 +914,8 @@ The log is a 32-entry FIFO read through ``LOG_ADDR`` and ``LOG_INFO`` and
 popped with ``LOG_POP``. It takes at most two entries per cycle, from the
 sources in this order: group 0 decode, group 1 decode, kills, second
 channels, marks, alert retry, orphans of group 0, orphans of group 1, rebuild
-end. A
-source that stands for several events in one cycle (two kills, say) writes
-one entry for the first. Orphan bursts of one group in one cycle count as a
+end. A source that stands for several events in one cycle (two kills, say)
+writes one entry for the first. Orphan bursts of one group in one cycle count as a
 single event. Every event without an entry, because the log is full, because
 it is the third or later in its cycle or because its source already wrote
 one, adds one to ``LOG_STATUS.OVERFLOW`` (saturating) and sets
@@ -838,7 +966,8 @@ State         Meaning                           Entered by
 ============= ================================= =====================================
 HEALTHY       in service, lockstep              reset, end of a rebuild
 KILLED        no commands, always erased        sf_ras (bucket or stuck alert),
-                                                firmware (CHAN_CMD)
+                                                firmware (CHAN_CMD), a rebuild
+                                                stopped before its join
 ISOLATED      only init-list commands, erased   sf_rebuild at rebuild start
 REBUILDING    in service, erased at or above    sf_rebuild at the join
               the watermark
@@ -849,44 +978,125 @@ Writing HEALTHY is accepted only while ``CTRL.ENABLE`` is clear. Writes of
 ISOLATED or REBUILDING are ignored. A channel that has missed writes returns
 to service only through a rebuild.
 
+Rebuild sequence
+----------------
+
 A rebuild of channel c runs as follows.
 
 1. Firmware loads the new DIMM's init list, sets ``INIT_LEN`` and
    ``REBUILD_CTRL`` and writes ``CTRL.REBUILD_START``. The start is ignored
-   unless c is KILLED, every other channel is HEALTHY and no rebuild or init
-   list is running.
-2. sf_rebuild clears c's marks in both groups and every rank, sets c ISOLATED
-   and plays the init list to c alone (every entry's channel mask is replaced
-   by c) while the other four channels carry traffic.
-3. To join, both groups stop picking, close every bank and wait until nothing
-   is unretired, then a REFab goes to every rank of every channel in service
-   and c. c becomes REBUILDING with both watermarks at walk position zero and
-   returns to the lockstep stream.
+   unless c is KILLED, every other channel is HEALTHY, no rebuild or init
+   list is running and every walk step of an earlier, stopped rebuild has
+   completed. ``CTRL.INIT_START`` is ignored while a rebuild runs.
+   ``STATUS.REBUILD_BUSY`` is set from the start until the rebuild ends or
+   stops, and ``STATUS.REBUILD_DONE`` is cleared at the start.
+2. sf_rebuild sets c ISOLATED, which clears c's marks in both groups and
+   every rank, and then plays the init list to c alone (every entry's channel
+   mask is replaced by c) while the other four channels carry traffic.
+   ``STATUS.INIT_BUSY`` and ``INIT_DONE`` and the MRR registers behave as for
+   a boot list.
+3. The join starts when the list has ended and ``CTRL.ENABLE`` is set. Both
+   groups stop picking, wake ranks in power-down, close every bank and wait
+   until no command is unretired. c then becomes REBUILDING with both
+   watermarks at walk position zero. Each group sends one REFab to every
+   populated rank that is not in self-refresh, on every channel in service
+   (c included), and picking resumes after the last of them.
 4. Each group walks its lines in physical order (``walk_pos_t``: rank, row,
-   col, bank, bg, with bg lowest). A walk step reads the line with c erased and
-   writes it back as a full stripe to all five channels, under the same dirty
-   check as scrub. A step whose read is UE writes the line back as poison (key
-   zero) under the same dirty check, so the line stays UE until a host writes
-   it.
+   col, bank, bg, with bg lowest). A walk step reads the line with c erased
+   and writes it back as a full stripe to all five channels, under the same
+   dirty check as scrub. A step whose read is UE writes the line back as
+   poison (key zero) under the same dirty check, so the line stays UE until a
+   host writes it.
 5. The watermark passes a line when its walk write has retired, or when a host
-   write enqueued after the walk read has retired. It passes lines in walk
-   order, so it always names the first line whose step is not complete.
-   ``WALK_POS0`` and ``WALK_POS1`` read it.
-6. When both walks reach the end, c becomes HEALTHY and
-   ``STATUS.REBUILD_DONE`` is set.
+   write enqueued after the walk read has retired. A walk write returned by a
+   retry is sent again, and the watermark waits for its retirement. The
+   watermark passes lines in walk order, so it always names the first line
+   whose step is not complete.
+6. When both walks have passed their last line, c becomes HEALTHY,
+   ``STATUS.REBUILD_DONE`` is set, an ``ERR_REBUILD`` entry with DEV 0 is
+   logged and ``IRQ_STATUS.REBUILD`` is set.
+
+The join REFab counts as one refresh of its rank (see refresh and row
+hammer), and its RAA reduction and tracker effects are applied at retirement
+like those of any REFab. An alert during the join is retried like any other.
+A join REFab returned by the retry is owed again and goes out later as an
+ordinary refresh, to all five channels. Firmware must not hold a rank in
+self-refresh (``SCHED_SR.RANKS``) while a rebuild runs, because such a rank
+gets no join REFab and c's copy of it would not be in self-refresh.
+
+Walk order and watermark
+------------------------
+
+The walk visits only populated lines. Position bits beyond the population
+(rank bits beyond the rank count, row bits at and above ``ROW_BITS``, bg bits
+at and above ``BG_LOG2``, bank bits at and above ``BANK_LOG2``) are always
+zero, and the walk steps over them. With one rank of 16 Gb devices each group
+walks ``2^(3 + 2 + 16 + 7)`` lines. The first lines are bg 0 to 7 of bank 0,
+column 0, row 0, then bg 0 to 7 of bank 1, and so on.
+
+``WALK_POS0`` and ``WALK_POS1`` read the watermark as a packed ``walk_pos_t``
+(bits 2:0 bg, 4:3 bank, 11:5 col, 29:12 row, 31:30 rank). They read zero from
+the join until the first line passes, and ``0xFFFFFFFF`` once the group's
+walk has passed its last line. From then on that group reads c on every line,
+even while the other group is still walking.
 
 A read issued for a line at or above its group's watermark erases c, and one
-below it uses c. The tag is taken when the read issues. A token bucket admits
-walk steps at ``REBUILD_CTRL.SHARE / 128`` of the data-bus cycles of each
-group (a step costs two), and SHARE is at most 64. Under saturated host
-traffic each group's walk advances at ``SHARE / 256`` lines per cycle within
-5%.
+below it uses c. The tag is taken when the read issues.
 
-If another channel is killed during a rebuild, the walk stops and
-``STATUS.REBUILD_BUSY`` clears with ``REBUILD_DONE`` clear. c stays in service
-in state REBUILDING with its watermark frozen, so lines below the watermark
-read correctly and lines at or above it read as UE, even those written by
-hosts after the join. If c itself is killed the walk stops in the same way.
+Bandwidth share
+---------------
+
+A token bucket per group admits walk steps at ``REBUILD_CTRL.SHARE / 128`` of
+the data-bus cycles of that group. The bucket earns SHARE tokens per cycle and
+a step costs 256 tokens (two data-bus cycles). SHARE values above 64 act as
+64, and SHARE 0 stops the walk. The bucket holds at most 6144 tokens (24
+steps), so steps that could not be sent while the maintenance entries were
+busy are caught up later. Under saturated host traffic each group's walk
+advances at ``SHARE / 256`` lines per cycle within 5%. For example, SHARE 32
+(25% of the data bus) gives one line every 8 cycles per group.
+
+A group holds at most 24 maintenance steps in flight, shared by the walk and
+scrub, and the walk keeps at most 32 of its own steps between the watermark
+and the next line to send.
+
+Each group's maintenance port takes walk steps first. A scrub step is sent
+only in a cycle in which no walk step is waiting and no quiesce (timing
+commit or rebuild join) is in progress. Completions return to the walk or to
+scrub by their step kind. The scrub rules themselves are given under scrub.
+
+Stops, enable and reset
+-----------------------
+
+A rebuild stops when a channel other than c is killed, or when c leaves
+ISOLATED or REBUILDING other than by the sequence above. A stopped rebuild
+clears ``STATUS.REBUILD_BUSY`` with ``REBUILD_DONE`` clear, logs an
+``ERR_REBUILD`` entry with DEV 1 and sets ``IRQ_STATUS.REBUILD``. Walk steps
+already in flight complete normally.
+
+=========================================== ===========================================================
+Event                                       Outcome
+=========================================== ===========================================================
+Another channel killed before the join      c returns to KILLED. With two channels killed every read is
+(while c is ISOLATED)                       UE.
+c killed by firmware before the join        c stays KILLED.
+Another channel killed after the join       c stays in service in state REBUILDING with its watermark
+                                            frozen, so lines below the watermark read correctly and
+                                            lines at or above it read as UE, even those written by
+                                            hosts after the join.
+c killed after the join (firmware or stuck  c stays KILLED and every line is rebuilt from the other
+alert)                                      four, as before the rebuild.
+``CTRL.ENABLE`` cleared                     the rebuild pauses. The init list plays on, but the join
+                                            does not start and no walk step is admitted. Setting
+                                            ENABLE again resumes from the watermark.
+Reset                                       the rebuild is lost with every other state (see reset).
+                                            c comes out of reset HEALTHY although it holds stale data
+                                            above the watermark. Firmware must write KILLED to c
+                                            through ``CHAN_CMD`` before it sets ``CTRL.ENABLE``, and
+                                            then start the rebuild again from the beginning.
+=========================================== ===========================================================
+
+Whatever stops a rebuild, no read returns wrong data as OKAY. A line that the
+walk had not passed is never read from c.
 
 Init list
 =========
@@ -948,7 +1158,8 @@ sf_ecc,      pipelines empty
 sf_raim
 sf_ras       buckets zero, marks clear, every channel HEALTHY, log empty,
              counters and ``IRQ_STATUS`` zero, ``irq_o`` low
-sf_rebuild   player and walk idle, watermarks zero
+sf_rebuild   player and walk idle, no rebuild running, watermarks and
+             ``WALK_POS`` zero
 sf_csr       every register at its reset value. The init-list RAM keeps its
              content, which is undefined after power-up.
 ============ ====================================================================

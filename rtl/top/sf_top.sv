@@ -123,6 +123,7 @@ module sf_top
   logic [NumGroups-1:0][MdbIdxWidth-1:0] mdb_wr_slot;
   logic [NumGroups-1:0][LineWidth-1:0]  mdb_wr_data;
   logic [NumGroups-1:0]                 mdb_wr_ue;
+  logic [NumGroups-1:0]                 mdb_wr_mismatch;
   logic [NumGroups-1:0]                 mdb_rd_en;
   logic [NumGroups-1:0][MdbIdxWidth-1:0] mdb_rd_slot;
   logic [NumGroups-1:0][LineWidth-1:0]  mdb_rd_data;
@@ -132,8 +133,11 @@ module sf_top
   logic [NumGroups-1:0][MaxRanks-1:0]   rank_self_refresh;
   sched_col_t [NumGroups-1:0]           col_cmd;
   phy_row_t [NumGroups-1:0]             row_cmd;
-  logic [NumGroups-1:0]                 col_retire_valid;
-  entry_id_t [NumGroups-1:0]            col_retire;
+  logic [NumGroups-1:0]                 rd_retire_valid;
+  entry_id_t [NumGroups-1:0]            rd_retire;
+  logic [NumGroups-1:0]                 wr_retire_valid;
+  entry_id_t [NumGroups-1:0]            wr_retire;
+  logic [NumGroups-1:0][MaxRanks-1:0]   close_ok;
   logic [NumGroups-1:0]                 col_requeue_valid;
   entry_id_t [NumGroups-1:0]            col_requeue;
   logic [NumGroups-1:0]                 pick_stop;
@@ -159,6 +163,9 @@ module sf_top
   logic [NumGroups-1:0][NumChannels-1:0][7:0] mrr_data;
   logic                                 join_req;
   logic                                 join_ack;
+  logic                                 join_refresh;
+  logic [NumGroups-1:0]                 join_refresh_done;
+  rebuild_end_t                         rebuild_end;
 
   // Write data path
   logic [NumGroups-1:0]                 wr_line_valid;
@@ -174,6 +181,8 @@ module sf_top
   logic [NumGroups-1:0]                 exp_valid;
   exp_rd_t [NumGroups-1:0]              exp_rd;
   logic [NumGroups-1:0]                 align_flush;
+  logic [NumGroups-1:0]                 exp_retire;
+  logic [NumGroups-1:0]                 align_retired;
   logic [NumGroups-1:0]                 stripe_valid;
   stripe_meta_t [NumGroups-1:0]         stripe_meta;
   logic [NumGroups-1:0][NumChannels-1:0][BurstWidth-1:0] stripe_data;
@@ -358,6 +367,7 @@ module sf_top
       .mdb_wr_slot_i       (mdb_wr_slot[g]),
       .mdb_wr_data_i       (mdb_wr_data[g]),
       .mdb_wr_ue_i         (mdb_wr_ue[g]),
+      .mdb_wr_mismatch_i   (mdb_wr_mismatch[g]),
       .mdb_rd_en_i         (mdb_rd_en[g]),
       .mdb_rd_slot_i       (mdb_rd_slot[g]),
       .mdb_rd_data_o       (mdb_rd_data[g]),
@@ -365,15 +375,21 @@ module sf_top
       .rank_self_refresh_o (rank_self_refresh[g]),
       .col_cmd_o           (col_cmd[g]),
       .row_cmd_o           (row_cmd[g]),
-      .col_retire_valid_i  (col_retire_valid[g]),
-      .col_retire_i        (col_retire[g]),
+      .rd_retire_valid_i   (rd_retire_valid[g]),
+      .rd_retire_i         (rd_retire[g]),
+      .wr_retire_valid_i   (wr_retire_valid[g]),
+      .wr_retire_i         (wr_retire[g]),
       .col_requeue_valid_i (col_requeue_valid[g]),
       .col_requeue_i       (col_requeue[g]),
       .pick_stop_i         (pick_stop[g]),
       .banks_closed_i      (banks_closed[g]),
+      .close_ok_o          (close_ok[g]),
       .quiesce_req_i       (quiesce_req),
       .quiesce_ack_o       (quiesce_ack[g]),
-      .idle_o              (sched_idle[g])
+      .idle_o              (sched_idle[g]),
+      .join_i              (join_req),
+      .join_refresh_i      (join_refresh),
+      .join_refresh_done_o (join_refresh_done[g])
     );
 
     sf_issue u_issue (
@@ -386,13 +402,16 @@ module sf_top
       .col_cmd_i           (col_cmd[g]),
       .row_cmd_i           (row_cmd[g]),
       .pick_stop_o         (pick_stop[g]),
-      .col_retire_valid_o  (col_retire_valid[g]),
-      .col_retire_o        (col_retire[g]),
+      .rd_retire_valid_o   (rd_retire_valid[g]),
+      .rd_retire_o         (rd_retire[g]),
+      .wr_retire_valid_o   (wr_retire_valid[g]),
+      .wr_retire_o         (wr_retire[g]),
       .col_requeue_valid_o (col_requeue_valid[g]),
       .col_requeue_o       (col_requeue[g]),
       .row_retire_o        (row_retire[g]),
       .row_requeue_o       (row_requeue[g]),
       .banks_closed_o      (banks_closed[g]),
+      .close_ok_i          (close_ok[g]),
       .inj_valid_i         (inj_valid[g]),
       .inj_cmd_i           (inj_cmd[g]),
       .inj_ready_o         (inj_ready[g]),
@@ -410,6 +429,8 @@ module sf_top
       .enc_data_i          (enc_out_data[g]),
       .exp_valid_o         (exp_valid[g]),
       .exp_o               (exp_rd[g]),
+      .exp_retire_o        (exp_retire[g]),
+      .align_retired_i     (align_retired[g]),
       .align_flush_o       (align_flush[g]),
       .alert_i             (phy_alert_i),
       .alert_retry_o       (alert_retry[g]),
@@ -428,6 +449,8 @@ module sf_top
       .chan_state_i       (chan_state),
       .exp_valid_i        (exp_valid[g]),
       .exp_i              (exp_rd[g]),
+      .retire_i           (exp_retire[g]),
+      .retired_o          (align_retired[g]),
       .flush_i            (align_flush[g]),
       .phy_rddata_valid_i (grp_rddata_valid[g]),
       .phy_rddata_i       (grp_rddata[g]),
@@ -480,6 +503,7 @@ module sf_top
       .mdb_wr_slot_o   (mdb_wr_slot[g]),
       .mdb_wr_data_o   (mdb_wr_data[g]),
       .mdb_wr_ue_o     (mdb_wr_ue[g]),
+      .mdb_wr_mismatch_o (mdb_wr_mismatch[g]),
       .event_valid_o   (event_valid[g]),
       .event_o         (dec_event[g])
     );
@@ -507,6 +531,7 @@ module sf_top
     .scrub_req_ready_i  (scrub_req_ready),
     .scrub_done_valid_i (scrub_done_valid),
     .scrub_done_i       (scrub_done),
+    .rebuild_end_i      (rebuild_end),
     .reg_req_i          (ras_reg_req),
     .reg_rsp_o          (ras_reg_rsp),
     .irq_o              (irq_o)
@@ -516,6 +541,7 @@ module sf_top
   sf_rebuild u_rebuild (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .enable_i           (host_cfg.enable),
     .rebuild_cfg_i      (rebuild_cfg),
     .pop_cfg_i          (pop_cfg),
     .chan_state_i       (chan_state),
@@ -535,6 +561,9 @@ module sf_top
     .watermark_o        (watermark),
     .join_req_o         (join_req),
     .join_ack_i         (join_ack),
+    .join_refresh_o     (join_refresh),
+    .join_refresh_done_i(join_refresh_done),
+    .quiesce_i          (quiesce_req),
     .scrub_req_valid_i  (scrub_req_valid),
     .scrub_req_i        (scrub_req),
     .scrub_req_ready_o  (scrub_req_ready),
@@ -545,7 +574,8 @@ module sf_top
     .mnt_req_ready_i    (mnt_req_ready),
     .mnt_done_valid_i   (mnt_done_valid),
     .mnt_done_i         (mnt_done),
-    .status_o           (rebuild_status)
+    .status_o           (rebuild_status),
+    .rebuild_end_o      (rebuild_end)
   );
 
 endmodule
