@@ -22,6 +22,10 @@ class sf_dimm_cfg;
   int window_refs  = 8192;
   int hot_threshold = 512;
 
+  // Cycles from a refresh reaching the DIMM to the refresh-window boundary it makes, for a
+  // controller that clears its trackers at retirement (alert_window plus one)
+  int window_delay  = 0;
+
   // Alert timing in controller cycles: CA-parity rise after the command (1 to 12) and pulse
   // (2 to 12), write-CRC rise after the cycle following the write data (1 to 12) and pulse (1 to 12)
   int ca_alert_delay  = 3;

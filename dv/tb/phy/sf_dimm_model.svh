@@ -44,8 +44,30 @@ class sf_dimm_model;
   int    ref_count[4];
   int    max_raa;
   int    max_row_acts_in_window;
+  int    raa_violations;
+  int    hot_row_violations;
+  int    rfm_count[4];
+  int    max_ref_owed;
   int    dropped;
   bit [639:0] mem[bit [31:0]];
+
+  // Commands executed since the DIMM was fitted: row ops per rank, and MRW and MRR per
+  // {MRR, rank, mode register, value} (value zero for MRR)
+  int    row_received[4][16];
+  int    mr_received[bit [18:0]];
+
+  // Write data of the last wr_data() call went into memory
+  bit    last_stored;
+
+  // PRE, PRESB and PREAB to a bank whose REFsb or RFMsb time still runs count as violations
+  bit    pre_refresh_check;
+
+  // RD and WR commands taken per burst address since the last clear_accesses(), and the read
+  // addresses in order, kept only while track_accesses is set
+  bit         track_accesses;
+  int         rd_count[bit [31:0]];
+  int         wr_count[bit [31:0]];
+  bit [31:0]  rd_order[$];
 
   // Faults
   int        dev_kind[10];
@@ -101,8 +123,13 @@ class sf_dimm_model;
   longint ref_received [Ranks][Banks];
   longint ref_alarm;
 
-  // Refresh window of each rank, in REFsb units (a REFab counts one per bank index)
-  longint window_units [Ranks];
+  // Refresh window of each rank, in REFsb units (a REFab counts one per bank index). The
+  // controller clears its trackers when the boundary refresh retires, so a count takes effect
+  // for ACTs only cfg.window_delay cycles after the refresh arrived.
+  longint window_units  [Ranks];
+  longint window_settled[Ranks];
+  longint window_arrival[Ranks][$];
+  longint window_count  [Ranks][$];
 
   // Data bus: last four bursts
   longint burst_start[4];
@@ -140,9 +167,13 @@ class sf_dimm_model;
     replace();
   endfunction
 
-  // Fresh DIMM: memory, mode registers, bank, power and timing state all cleared
-  function void replace();
-    mem.delete();
+  // Fresh DIMM: memory, mode registers, bank, power and timing state all cleared. With
+  // keep_memory the new DIMM starts with the old one's content, like a stale DIMM put back.
+  function void replace(bit keep_memory = 0);
+    if (!keep_memory) mem.delete();
+    clear_accesses();
+    mr_received.delete();
+    foreach (row_received[r, op]) row_received[r][op] = 0;
     row_acts.delete();
     wr_queue.delete();
     rd_queue.delete();
@@ -176,6 +207,9 @@ class sf_dimm_model;
       ref_on[r]       = 0;
       ref_start[r]    = 0;
       window_units[r] = 0;
+      window_settled[r] = 0;
+      window_arrival[r].delete();
+      window_count[r].delete();
       for (int a = 0; a < 256; a++) mode_reg[r][a] = 8'h00;
       for (int g = 0; g < Groups; g++) begin
         t_act_bg[r][g] = NeverClk;
@@ -210,6 +244,9 @@ class sf_dimm_model;
     for (int r = 0; r < Ranks; r++) begin
       ref_on[r]       = 0;
       window_units[r] = 0;
+      window_settled[r] = 0;
+      window_arrival[r].delete();
+      window_count[r].delete();
     end
     row_acts.delete();
     foreach (wr_queue[i]) begin
@@ -258,6 +295,29 @@ class sf_dimm_model;
 
   function void poke(bit [31:0] addr, bit [639:0] burst);
     mem[addr] = burst;
+  endfunction
+
+  // Stored cells of one device flipped: pattern bits 3:0 on even beats and 7:4 on odd beats
+  function void corrupt_device(bit [31:0] addr, int dev, bit [7:0] pattern);
+    bit [639:0] burst;
+    burst = peek(addr);
+    for (int beat = 0; beat < 16; beat++)
+      burst[40*beat + 4*dev +: 4] ^= beat[0] ? pattern[7:4] : pattern[3:0];
+    mem[addr] = burst;
+  endfunction
+
+  function void clear_accesses();
+    rd_count.delete();
+    wr_count.delete();
+    rd_order.delete();
+  endfunction
+
+  function int reads_at(bit [31:0] addr);
+    return rd_count.exists(addr) ? rd_count[addr] : 0;
+  endfunction
+
+  function int writes_at(bit [31:0] addr);
+    return wr_count.exists(addr) ? wr_count[addr] : 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -448,6 +508,7 @@ class sf_dimm_model;
   endfunction
 
   protected function void refresh_banks(longint now, int r, int only_bank, int decrement);
+    longint owed;
     if (!ref_on[r]) begin
       ref_on[r]    = 1;
       ref_start[r] = now;
@@ -455,19 +516,30 @@ class sf_dimm_model;
     end
     for (int b = 0; b < cfg.banks(); b++) begin
       if (only_bank >= 0 && b != only_bank) continue;
+
+      // Count just before this refresh, the first refresh of the rank not counted as received
+      owed = (now - ref_start[r]) / longint'(tm.tREFI) - ref_received[r][b] + 1;
+      if (check_enable && ref_received[r][b] > 0 && owed > longint'(max_ref_owed)) max_ref_owed = int'(owed);
       ref_received[r][b]++;
       window_units[r]++;
       for (int g = 0; g < cfg.bank_groups(); g++) raa_add(r, g, b, -decrement);
     end
+    window_arrival[r].push_back(now);
+    window_count[r].push_back(window_units[r]);
     ref_update_alarm();
   endfunction
 
-  protected function int window_index(int r);
+  protected function int window_index(int r, longint now);
+    while (window_arrival[r].size() != 0 && window_arrival[r][0] + 8 * longint'(cfg.window_delay) < now) begin
+      window_settled[r] = window_count[r].pop_front();
+      void'(window_arrival[r].pop_front());
+    end
     if (cfg.window_refs <= 0) return 0;
-    return int'(window_units[r] / (longint'(cfg.window_refs) * cfg.banks()));
+    return int'(window_settled[r] / (longint'(cfg.window_refs) * cfg.banks()));
   endfunction
 
   protected function void rfm_banks(int r, int only_bank);
+    rfm_count[r]++;
     for (int g = 0; g < cfg.bank_groups(); g++) begin
       for (int b = 0; b < cfg.banks(); b++) begin
         if (only_bank >= 0 && b != only_bank) continue;
@@ -498,6 +570,7 @@ class sf_dimm_model;
       ROW_PRESB, ROW_REFSB, ROW_RFMSB: if (!target_ok(r, 0, b)) return;
       default: if (!target_ok(r, 0, 0)) return;
     endcase
+    row_received[r][int'(c.op)]++;
 
     case (c.op)
       ROW_ACT: do_act(now, r, g, b, int'(c.row));
@@ -506,6 +579,13 @@ class sf_dimm_model;
         rank_checks(now, r, 0, 0);
         `SF_DIMM_GAP(t_pre_rank[r], tm.tPPD, "tPPD after PRE")
         t_pre_rank[r] = now;
+        if (pre_refresh_check) begin
+          for (int bi = 0; bi < cfg.banks(); bi++) begin
+            if (c.op != ROW_PREAB && bi != b) continue;
+            `SF_DIMM_GAP(t_refsb[r][bi], tm.tRFCsb, "tRFCsb after REFsb")
+            `SF_DIMM_GAP(t_rfmsb[r][bi], tm.tRFMsb, "tRFMsb after RFMsb")
+          end
+        end
         for (int gi = 0; gi < cfg.bank_groups(); gi++) begin
           for (int bi = 0; bi < cfg.banks(); bi++) begin
             if (c.op == ROW_PRE && (gi != g || bi != b)) continue;
@@ -638,11 +718,12 @@ class sf_dimm_model;
     raa[r][g][b]++;
     if (raa[r][g][b] > max_raa) max_raa = raa[r][g][b];
     if (cfg.raa_mmt > 0 && raa[r][g][b] > cfg.raa_mmt) begin
+      if (check_enable) raa_violations++;
       violate($sformatf("RAA count %0d above the maximum %0d", raa[r][g][b], cfg.raa_mmt));
     end
 
     key    = {r[1:0], g[2:0], b[1:0], row[17:0]};
-    window = window_index(r);
+    window = window_index(r, now);
     if (row_acts.exists(key)) entry = row_acts[key];
     else entry = '{window: window, epoch: epoch[r][g][b], count: 0};
     if (entry.window != window || entry.epoch != epoch[r][g][b]) begin
@@ -654,6 +735,7 @@ class sf_dimm_model;
     row_acts[key] = entry;
     if (entry.count > max_row_acts_in_window) max_row_acts_in_window = entry.count;
     if (cfg.hot_threshold > 0 && entry.count > cfg.hot_threshold) begin
+      if (check_enable) hot_row_violations++;
       violate($sformatf("row activated %0d times since its bank's last RFM or window start, threshold %0d",
                         entry.count, cfg.hot_threshold));
     end
@@ -692,6 +774,7 @@ class sf_dimm_model;
         mode_reg[r][c.mr_addr] = c.mr_data;
         mr_written[r]          = 1;
         t_mrw[r]               = now;
+        mr_received[{1'b0, r[1:0], c.mr_addr, c.mr_data}]++;
       end
 
       COL_MRR: begin
@@ -704,6 +787,7 @@ class sf_dimm_model;
         `SF_DIMM_GAP(t_mrr[r], tm.tMRR, "tMRR after MRR")
         bus_check(now + tm.CL, r, 0);
         t_mrr[r] = now;
+        mr_received[{1'b1, r[1:0], c.mr_addr, 8'h00}]++;
         expect_read(cycle, 1, {24'd0, r[1:0], c.mr_addr});
       end
 
@@ -759,6 +843,11 @@ class sf_dimm_model;
     addr = coordinates;
 
     t_cas_rank[r] = now;
+    if (track_accesses && write) wr_count[addr] = writes_at(addr) + 1;
+    if (track_accesses && !write) begin
+      rd_count[addr] = reads_at(addr) + 1;
+      rd_order.push_back(addr);
+    end
     if (write) begin
       t_wr[r][g][b] = now;
       t_wr_bg[r][g] = now;
@@ -838,10 +927,11 @@ class sf_dimm_model;
   function bit wr_data(longint cycle, bit enable, bit [639:0] data);
     sf_dimm_write w;
     bit crc_hit;
-    crc_hit    = 0;
-    cur_clk    = cycle * 8;
-    cur_is_row = 0;
-    cur_col    = '0;
+    crc_hit     = 0;
+    last_stored = 0;
+    cur_clk     = cycle * 8;
+    cur_is_row  = 0;
+    cur_col     = '0;
 
     while (wr_queue.size() != 0 && wr_queue[0].due < cycle) begin
       w = wr_queue.pop_front();
@@ -861,6 +951,7 @@ class sf_dimm_model;
         mem[w.addr]  = data;
         last_wr_addr = w.addr;
         any_write    = 1;
+        last_stored  = 1;
       end
       w.arrived = 1;
       w.data    = peek(w.addr);

@@ -1,3 +1,18 @@
+// Sees every command, write burst and alert edge of a PHY model, dropped commands included
+virtual class sf_phy_observer;
+  virtual function void row_command(int chan, int sub, longint cycle, phy_row_t command, bit dropped);
+  endfunction
+
+  virtual function void col_command(int chan, int sub, longint cycle, phy_col_t command, bit dropped);
+  endfunction
+
+  virtual function void write_data(int chan, int sub, longint cycle, bit stored, bit [639:0] data);
+  endfunction
+
+  virtual function void alert(int chan, longint cycle, bit level);
+  endfunction
+endclass
+
 // PHY of one channel: feeds both subchannel DIMMs, returns read data, drives alert
 class sf_phy_model;
 
@@ -9,6 +24,7 @@ class sf_phy_model;
 
   bit     stuck_alert;
   bit     stop;
+  sf_phy_observer observer;
   longint cycle;
   int     ca_errors;
   int     crc_errors;
@@ -80,6 +96,7 @@ class sf_phy_model;
       if (command[s].op == ROW_NOP) continue;
       if (now < block_until) dimm[s].drop_row(cycle, command[s]);
       else dimm[s].row_cmd(cycle, command[s]);
+      if (observer != null) observer.row_command(chan, s, cycle, command[s], now < block_until);
     end
   endfunction
 
@@ -107,6 +124,7 @@ class sf_phy_model;
       if (command[s].op == COL_NOP) continue;
       if (now < block_until) dimm[s].drop_col(cycle, command[s]);
       else dimm[s].col_cmd(cycle, command[s]);
+      if (observer != null) observer.col_command(chan, s, cycle, command[s], now < block_until);
     end
   endfunction
 
@@ -123,6 +141,8 @@ class sf_phy_model;
           crc_errors++;
           pulse(cycle + 1 + cfg.crc_alert_delay, cfg.crc_alert_pulse);
         end
+        if (observer != null && vif.wrdata_en[s])
+          observer.write_data(chan, s, cycle, dimm[s].last_stored, vif.wrdata[s]);
       end
     end
 
@@ -152,6 +172,7 @@ class sf_phy_model;
       end
     end
     if (level != alert_driven) begin
+      if (observer != null) observer.alert(chan, cycle, level);
       vif.alert    = level;
       alert_driven = level;
     end

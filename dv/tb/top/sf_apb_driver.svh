@@ -4,6 +4,9 @@ class sf_apb_driver;
   virtual sf_apb_if vif;
   int               wait_limit = 2000;
 
+  // Background pollers and the test body share the bus one access at a time
+  semaphore         busy = new(1);
+
   function new(virtual sf_apb_if vif);
     this.vif = vif;
   endfunction
@@ -22,6 +25,7 @@ class sf_apb_driver;
   task access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr,
               input bit [3:0] strb = 4'hf);
     int waited;
+    busy.get(1);
     @(negedge vif.clk);
     vif.psel    = 1;
     vif.penable = 0;
@@ -43,5 +47,6 @@ class sf_apb_driver;
     @(negedge vif.clk);
     vif.psel    = 0;
     vif.penable = 0;
+    busy.put(1);
   endtask
 endclass

@@ -18,6 +18,7 @@ class sf_firmware;
   int quota[4]       = '{32, 32, 32, 32};
   int rd_lat_max     = 24;
   int alert_window   = 24;
+  int ca_window      = 12;
   int retry_limit    = 4;
   int dev_threshold  = 16;
   int dev_leak       = 4096;
@@ -169,6 +170,7 @@ class sf_firmware;
                           field(rd_lat_max, SF_REG_PHY_LAT_RD_LAT_MAX_LSB) |
                           field(alert_window, SF_REG_PHY_LAT_ALERT_WINDOW_LSB) |
                           field(retry_limit, SF_REG_PHY_LAT_RETRY_LIMIT_LSB));
+    write(SF_REG_PHY_CA, ca_window);
 
     write(SF_REG_RAS_DEV, field(dev_threshold, 0) | field(dev_leak, 16));
     write(SF_REG_RAS_CHAN, field(chan_threshold, 0) | field(chan_leak, 16));
@@ -277,6 +279,47 @@ class sf_firmware;
 
   task set_channel_state(int chan, int state);
     write(SF_REG_CHAN_CMD, field(chan, SF_REG_CHAN_CMD_CHAN_LSB) | field(state, SF_REG_CHAN_CMD_STATE_LSB));
+  endtask
+
+  // Rebuild of a killed channel: the boot init list again, which the player sends to that
+  // channel alone, then the start
+  task start_rebuild(int chan, int share);
+    bit [63:0] entries[$];
+    init_list(entries);
+    foreach (entries[i]) begin
+      write(SF_REG_INIT_BASE + 8 * i, entries[i][31:0]);
+      write(SF_REG_INIT_BASE + 8 * i + 4, entries[i][63:32]);
+    end
+    write(SF_REG_INIT_LEN, entries.size());
+    write(SF_REG_REBUILD_CTRL, field(chan, SF_REG_REBUILD_CTRL_CHAN_LSB) | field(share, SF_REG_REBUILD_CTRL_SHARE_LSB));
+    write(SF_REG_CTRL, ctrl | field(1, SF_REG_CTRL_REBUILD_START_LSB));
+  endtask
+
+  task read_walk(output bit [31:0] pos[2]);
+    read(SF_REG_WALK_POS0, pos[0]);
+    read(SF_REG_WALK_POS1, pos[1]);
+  endtask
+
+  // RAS policy from the settings above, for a change after boot
+  task set_ras_ctrl();
+    write(SF_REG_RAS_CTRL, field(auto_mark, SF_REG_RAS_CTRL_AUTO_MARK_LSB) |
+                           field(auto_kill, SF_REG_RAS_CTRL_AUTO_KILL_LSB) |
+                           field(patrol, SF_REG_RAS_CTRL_PATROL_LSB) | field(demand, SF_REG_RAS_CTRL_DEMAND_LSB) |
+                           field(demand_cap, SF_REG_RAS_CTRL_DEMAND_CAP_LSB));
+  endtask
+
+  task patrol_start();
+    write(SF_REG_PATROL_CMD, field(1, SF_REG_PATROL_CMD_START_LSB));
+  endtask
+
+  // Head of the error log, popped when valid
+  task log_pop(output bit valid, output bit [31:0] info, output bit [31:0] addr);
+    read(SF_REG_LOG_INFO, info);
+    valid = info[31];
+    addr  = '0;
+    if (!valid) return;
+    read(SF_REG_LOG_ADDR, addr);
+    write(SF_REG_LOG_POP, 1);
   endtask
 
   task set_marks(int group, int rank, int chan, int count, int dev0, int dev1);

@@ -2,6 +2,8 @@
 
 class sf_line_state;
   bit          unknown;
+  longint      lost_at    = -1;
+  longint      lost_until = -1;
   sf_axi_txn   writes[$];
   bit [2047:0] ever[$];
 endclass
@@ -12,6 +14,9 @@ class sf_scoreboard;
   sf_ref_ras  ras;
 
   sf_line_state lines[bit [39:0]];
+
+  // Replay check of the PHY stream, fed with every answered legal request when present
+  sf_replay_check replay;
   sf_axi_txn    open_reads[$];
 
   int outstanding_reads;
@@ -25,6 +30,14 @@ class sf_scoreboard;
   int writes_done;
   int shape_errors;
   int range_errors;
+
+  // With account_host set, every checked host read also goes to the RAS model's counters and log
+  bit account_host;
+  int events_unknown;
+
+  // Faults beyond the design: an OKAY read the model finds uncorrectable is listed, not an error
+  bit        list_misses;
+  sf_axi_txn misses[$];
 
   function new(sf_ref_map map, sf_ref_code code, sf_ref_ras ras);
     this.map  = map;
@@ -69,7 +82,35 @@ class sf_scoreboard;
       sf_tb_report::error($sformatf("B response %0d, expected %0d: %s", resp, shape_resp(t), t.sprint()));
     if (!t.legal) shape_errors++;
     else if (!t.in_range) range_errors++;
-    if (t.legal && t.in_range) prune(t.line);
+    if (t.legal && t.in_range) begin
+      if (replay != null && resp == 2'b00) replay.host_write(t);
+      if (lines[t.line].lost_at >= 0 && lines[t.line].lost_until < 0) lines[t.line].lost_until = now;
+      prune(t.line);
+    end
+  endfunction
+
+  // A line whose content the test destroyed reads as never written until its next write
+  function void make_ue(bit [39:0] line);
+    if (!lines.exists(line)) return;
+    lines[line].writes.delete();
+  endfunction
+
+  // A line that may have been made UE (a poison write-back, say) may read SLVERR until a host
+  // write to it has its B
+  function void allow_loss(bit [39:0] line, longint now);
+    if (!lines.exists(line)) return;
+    lines[line].lost_at    = now;
+    lines[line].lost_until = -1;
+  endfunction
+
+  function bit may_be_lost(bit [39:0] line, longint accept);
+    if (!lines.exists(line) || lines[line].lost_at < 0) return 0;
+    return lines[line].lost_until < 0 || accept < lines[line].lost_until;
+  endfunction
+
+  // Stored bursts of a line that may be lost are not checked
+  function bit settled(bit [39:0] line);
+    return lines.exists(line) && !(lines[line].lost_at >= 0 && lines[line].lost_until < 0);
   endfunction
 
   function void read_accepted(sf_axi_txn t, longint now);
@@ -149,6 +190,7 @@ class sf_scoreboard;
     end
 
     t.rline = {t.rbeats[1], t.rbeats[0]};
+    if (replay != null) replay.host_read(t);
     candidates(t.line, t.accept_time, t.first_r_time, values, base_allowed, base_unknown);
     reads_checked++;
 
@@ -168,9 +210,9 @@ class sf_scoreboard;
 
     ok_match   = 0;
     data_match = 0;
-    ue_allowed = base_allowed;
+    ue_allowed = base_allowed || may_be_lost(t.line, t.accept_time);
     foreach (values[i]) begin
-      outcome = ras.active() ? ras.predict(values[i].data, t.group, t.dram) : OUT_OK;
+      outcome = ras.active() ? ras.predict_read(values[i].data, t.group, t.dram, t.accept_time) : OUT_OK;
       if (outcome != OUT_OK) ue_allowed = 1;
       if (t.rline == values[i].data) begin
         data_match = 1;
@@ -178,9 +220,13 @@ class sf_scoreboard;
       end
     end
 
+    if (account_host) account_read(t, values, base_allowed);
+
     case (t.resp)
       2'b00: begin
-        if (!data_match)
+        if (list_misses && (!data_match || !ok_match))
+          misses.push_back(t);
+        else if (!data_match)
           sf_tb_report::error($sformatf("OKAY read with wrong data: %s line %0h, %0d candidate values, never written %0d",
                                         t.sprint(), t.line, values.size(), base_allowed));
         else if (!ok_match)
@@ -193,6 +239,26 @@ class sf_scoreboard;
       end
       default: sf_tb_report::error($sformatf("R response %0d: %s", t.resp, t.sprint()));
     endcase
+  endfunction
+
+  // Decode event of a host read from the value it returned, or the only value it may return
+  local function void account_read(sf_axi_txn t, sf_axi_txn values[$], bit base_allowed);
+    bit [639:0]    bursts[5];
+    sf_ref_event_t ev;
+    int            chosen;
+    chosen = -1;
+    foreach (values[i]) if (t.resp == 2'b00 && values[i].data == t.rline) chosen = i;
+    if (chosen < 0 && values.size() == 1 && !base_allowed) chosen = 0;
+    if (chosen >= 0) begin
+      code.stripe_bursts(values[chosen].data, t.group, t.dram, bursts);
+    end else if (values.size() == 0 && base_allowed) begin
+      foreach (bursts[c]) bursts[c] = '0;
+    end else begin
+      events_unknown++;
+      return;
+    end
+    ev = ras.decode_event(bursts, t.group, t.dram);
+    ras.account(ev, t.group, t.dram, int'(SRC_HOST));
   endfunction
 
   // Drop writes that every open and future read must see superseded

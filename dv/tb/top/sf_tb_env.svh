@@ -298,6 +298,7 @@ class sf_tb_env;
     int          lines;
     bit [31:0]   key;
     foreach (sb.lines[l]) begin
+      if (!sb.settled(l)) continue;
       sb.final_values(l, values);
       if (values.size() == 0) continue;
       lines++;

@@ -9,6 +9,7 @@ package sf_tb_pkg;
   `include "sf_ref_map.svh"
   `include "sf_ref_ras.svh"
   `include "sf_axi_txn.svh"
+  `include "sf_replay_check.svh"
   `include "sf_scoreboard.svh"
   `include "sf_axi_agent.svh"
   `include "sf_apb_driver.svh"
@@ -17,5 +18,10 @@ package sf_tb_pkg;
   `include "sf_test_base.svh"
   `include "sf_tests_alert.svh"
   `include "sf_tests_ras.svh"
+  `include "sf_tests_rebuild.svh"
+  `include "sf_tests_retire.svh"
+  `include "sf_param_set.svh"
+  `include "sf_tests_param.svh"
+  `include "sf_tests_scrub.svh"
   `include "sf_tests.svh"
 endpackage

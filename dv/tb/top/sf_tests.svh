@@ -792,6 +792,10 @@ function automatic sf_test_base sf_test_create(string name);
       sf_test_base extra;
       extra = sf_test_create_alert(name);
       if (extra == null) extra = sf_test_create_ras(name);
+      if (extra == null) extra = sf_test_create_rebuild(name);
+      if (extra == null) extra = sf_test_create_param(name);
+      if (extra == null) extra = sf_test_create_scrub(name);
+      if (extra == null) extra = sf_test_create_retire(name);
       return extra;
     end
   endcase

@@ -1,0 +1,867 @@
+// Parameter-range, row-hammer and throughput tests
+
+virtual class sf_param_test_base extends sf_test_base;
+  // Deepest queue the feeders keep per port, above the port's outstanding limits
+  int        feed_depth = 200;
+  int        feeders;
+
+  // Last ACT cycle per group, rank, bank group and bank on the reference channel
+  longint    last_act[2][4][8][4];
+  int        min_rcd[2];
+  bit        watching;
+
+  // CA-parity errors aimed at refresh and RFM commands
+  bit        refresh_alerts;
+  int        alert_pct = 30;
+  int        alert_limit = 40;
+  int        alerts_on[16];
+  int        alerts_sent;
+  longint    block_end[5];
+
+  function new(string name);
+    super.new(name);
+    foreach (block_end[c]) block_end[c] = -1;
+  endfunction
+
+  function void set_population(bit two_dimms, bit two_ranks);
+    env.dcfg.two_dimms = two_dimms;
+    env.dcfg.two_ranks = two_ranks;
+    env.map.set_layout(env.dcfg.pop(), 0);
+  endfunction
+
+  // Sequential lines base + first, base + first + step, ... on one port
+  task feed(int port, bit write, bit [39:0] base, int count, int first, int step);
+    feeders++;
+    fork
+      begin
+        for (int i = first; i < count && !stop_traffic; i += step) begin
+          while (env.agent[port].pending() > feed_depth) env.wait_cycles(1);
+          if (write) void'(env.write_line(port, base + 40'(i), 8'(port), env.random_line_data()));
+          else void'(env.read_line(port, base + 40'(i), 8'(port)));
+        end
+        feeders--;
+      end
+    join_none
+  endtask
+
+  // Random reads (and write_pct writes) over the pool on every port until stop_traffic
+  task feed_pool(int id_spread);
+    for (int p = 0; p < 4; p++) begin
+      automatic int port = p;
+      feeders++;
+      fork
+        begin
+          while (!stop_traffic) begin
+            bit [39:0] line;
+            while (env.agent[port].pending() > feed_depth && !stop_traffic) env.wait_cycles(1);
+            if (stop_traffic) break;
+            line = pool[$urandom % pool.size()];
+            if (($urandom % 100) < write_pct)
+              void'(env.write_line(port, line, 8'($urandom % id_spread), env.random_line_data()));
+            else void'(env.read_line(port, line, 8'($urandom % id_spread)));
+          end
+          feeders--;
+        end
+      join_none
+    end
+  endtask
+
+  task wait_feeders();
+    while (feeders != 0) env.wait_cycles(1);
+  endtask
+
+  task stop_feeders();
+    stop_traffic = 1;
+    wait_feeders();
+    stop_traffic = 0;
+  endtask
+
+  // Data-bus utilization of both groups over span cycles
+  task measure(int span, output real util[2]);
+    env.stats_clear();
+    env.wait_cycles(span);
+    util[0] = env.utilization(0);
+    util[1] = env.utilization(1);
+  endtask
+
+  function string percent(real value);
+    return $sformatf("%0.1f%%", 100.0 * value);
+  endfunction
+
+  function int reference_channel();
+    for (int c = 0; c < 5; c++) if (env.in_service[c]) return c;
+    return 0;
+  endfunction
+
+  function void clear_rcd();
+    min_rcd = '{1 << 20, 1 << 20};
+  endfunction
+
+  // Runs just after the rising edge, when this cycle's commands are on the PHY and the PHY
+  // models have not yet taken them, so an error injected here lands on this command
+  local function void sample_commands();
+    longint   now;
+    int       ref_chan;
+    phy_row_t row;
+    phy_col_t col;
+    now      = env.now();
+    ref_chan = reference_channel();
+
+    for (int g = 0; g < 2; g++) begin
+      row = env.phy_vif[ref_chan].row[g];
+      col = env.phy_vif[ref_chan].col[g];
+      if (row.op == ROW_ACT) last_act[g][row.rank][row.bg][row.bank] = now;
+      if (col.op == COL_RD || col.op == COL_WR) begin
+        longint gap;
+        gap = now - last_act[g][col.rank][col.bg][col.bank];
+        if (last_act[g][col.rank][col.bg][col.bank] >= 0 && gap < longint'(min_rcd[g])) min_rcd[g] = int'(gap);
+      end
+    end
+
+    // A DIMM that dropped commands in a CA-parity block is held apart from the bank check
+    for (int c = 0; c < 5; c++) begin
+      if (block_end[c] < 0 || now > block_end[c]) continue;
+      for (int g = 0; g < 2; g++) begin
+        if (!env.phy[c].dimm[g].diverged) begin
+          env.phy[c].dimm[g].diverged       = 1;
+          env.phy[c].dimm[g].diverged_cycle = env.phy[c].cycle;
+        end
+      end
+    end
+
+    if (!refresh_alerts || alerts_sent >= alert_limit) return;
+    for (int c = 0; c < 5; c++) begin
+      if (!env.in_service[c] || (block_end[c] >= 0 && now <= block_end[c] + env.fw.alert_window)) continue;
+      for (int g = 0; g < 2; g++) begin
+        row = env.phy_vif[c].row[g];
+        if (!(row.op inside {ROW_REFAB, ROW_REFSB, ROW_RFMAB, ROW_RFMSB})) continue;
+        if (($urandom % 100) >= alert_pct) continue;
+        env.phy[c].dimm[g].inject_ca_parity();
+        block_end[c] = now + env.dcfg.ca_alert_delay + env.dcfg.ca_alert_pulse;
+        alerts_on[int'(row.op)]++;
+        alerts_sent++;
+        break;
+      end
+    end
+  endfunction
+
+  task start_watch();
+    if (watching) return;
+    watching = 1;
+    foreach (last_act[g, r, b, k]) last_act[g][r][b][k] = -1;
+    clear_rcd();
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (env.sys.rst_n) sample_commands();
+      end
+    join_none
+  endtask
+
+  // Largest counts any DIMM in service saw, and the row-hammer violations
+  function void hammer_figures(output int max_raa, output int max_row, output int rfms, output int raa_bad,
+                               output int hot_bad);
+    max_raa = 0;
+    max_row = 0;
+    rfms    = 0;
+    raa_bad = 0;
+    hot_bad = 0;
+    for (int c = 0; c < 5; c++) begin
+      for (int g = 0; g < 2; g++) begin
+        sf_dimm_model d;
+        d = env.phy[c].dimm[g];
+        if (d.max_raa > max_raa) max_raa = d.max_raa;
+        if (d.max_row_acts_in_window > max_row) max_row = d.max_row_acts_in_window;
+        raa_bad += d.raa_violations;
+        hot_bad += d.hot_row_violations;
+        if (c == reference_channel()) foreach (d.rfm_count[r]) rfms += d.rfm_count[r];
+      end
+    end
+  endfunction
+endclass
+
+// Rows hammered in a few banks of each group, thresholds drawn by seed
+class test_row_hammer extends sf_param_test_base;
+  int        tier;
+  bit        hot_focus;
+  bit [39:0] hammer_lines[$];
+
+  function new();
+    super.new("test_row_hammer");
+    watchdog = 900000;
+  endfunction
+
+  function void configure();
+    int seed;
+    seed = int'(env.seed);
+
+    // Odd seeds refresh same-bank, seeds 2 and 3 of every four raise alerts on REF and RFM.
+    // Seeds 1 to 4 draw low thresholds, 5 and 6 the full fields, and from 7 on a hot-row
+    // threshold below RAA.MMT with one bank hammering a single row.
+    env.dcfg.same_bank = seed % 2;
+    refresh_alerts     = (seed / 2) % 2;
+    tier               = (seed - 1) / 4;
+    hot_focus          = seed > 6;
+    if (tier == 0 || hot_focus) begin
+      env.dcfg.raa_imt      = sf_param_set::log_uniform(4, 48);
+      env.dcfg.raa_mmt      = env.dcfg.raa_imt + int'($urandom % (2 * env.dcfg.raa_imt + 1));
+      env.dcfg.raa_ref_dec  = sf_param_set::log_uniform(1, env.dcfg.raa_imt);
+      if (hot_focus)
+        env.dcfg.hot_threshold = sf_param_set::log_uniform(4, (env.dcfg.raa_mmt > 8) ? env.dcfg.raa_mmt / 2 : 4);
+      else env.dcfg.hot_threshold = sf_param_set::log_uniform(4, 64);
+      env.dcfg.window_refs  = sf_param_set::log_uniform(1, 64);
+    end else begin
+      env.dcfg.raa_imt      = sf_param_set::log_uniform(4, 1023);
+      env.dcfg.raa_mmt      = env.dcfg.raa_imt + int'($urandom % (1024 - env.dcfg.raa_imt));
+      env.dcfg.raa_ref_dec  = sf_param_set::log_uniform(1, env.dcfg.raa_imt);
+      env.dcfg.hot_threshold = sf_param_set::log_uniform(4, 65535);
+      env.dcfg.window_refs  = sf_param_set::log_uniform(1, 8191);
+    end
+    env.fw.hot_threshold = env.dcfg.hot_threshold;
+    env.fw.page_policy   = 1;
+    env.dcfg.window_delay = env.fw.alert_window + 1;
+    if (refresh_alerts) begin
+      env.dcfg.ca_alert_delay = 1 + int'($urandom % 12);
+      env.dcfg.ca_alert_pulse = 2 + int'($urandom % 11);
+    end
+  endfunction
+
+  // Two to four rows in each of four banks per group (one row in the first bank with hot_focus),
+  // and twelve rows in a fifth bank so its eight-entry tracker has to replace entries
+  function void pick_lines();
+    dram_addr_t addr;
+    int         rows;
+    for (int g = 0; g < 2; g++) begin
+      for (int k = 0; k < 5; k++) begin
+        addr      = '0;
+        addr.rank = RankWidth'($urandom % env.map.ranks());
+        addr.bg   = BgWidth'((2 * k + g) % env.dcfg.bank_groups());
+        addr.bank = BankWidth'($urandom % env.dcfg.banks());
+        rows      = (k == 4) ? 12 : (hot_focus && k == 0) ? 1 : 2 + int'($urandom % 3);
+        for (int i = 0; i < rows; i++) begin
+          addr.row = RowWidth'($urandom) & env.map.row_mask();
+          addr.col = ColWidth'($urandom);
+          hammer_lines.push_back(env.map.encode(g[0], addr));
+        end
+      end
+    end
+  endfunction
+
+  task body();
+    longint start;
+    int     span;
+    int     max_raa;
+    int     max_row;
+    int     rfms;
+    int     raa_bad;
+    int     hot_bad;
+
+    sf_tb_report::info($sformatf("%s refresh, RAA IMT %0d MMT %0d DEC %0d, HOT_ROW %0d, REF_WINDOW %0d, alerts on REF and RFM %0d",
+                                 env.dcfg.same_bank ? "same-bank" : "all-bank", env.dcfg.raa_imt, env.dcfg.raa_mmt,
+                                 env.dcfg.raa_ref_dec, env.dcfg.hot_threshold, env.dcfg.window_refs,
+                                 refresh_alerts));
+    env.fw.boot();
+    start_watch();
+    pick_lines();
+    pool = hammer_lines;
+    prefill();
+
+    // Every read of a closed-page line is one ACT to its row
+    write_pct = 10;
+    start     = env.now();
+    span      = 40000;
+    feed_depth = 48;
+    feed_pool(16);
+    env.wait_cycles(span);
+    stop_feeders();
+    env.drain();
+
+    hammer_figures(max_raa, max_row, rfms, raa_bad, hot_bad);
+    $display("row hammer: %0d lines in %0d rows over %0d cycles; largest DIMM RAA count %0d (RAA.MMT %0d, IMT %0d), largest row count in a window %0d (HOT_ROW.THRESHOLD %0d); %0d RFM on the reference channel; %0d CA-parity errors on REFab %0d, REFsb %0d, RFMab %0d, RFMsb %0d; RAA violations %0d, hot-row violations %0d",
+             hammer_lines.size(), hammer_lines.size(), env.now() - start, max_raa, env.dcfg.raa_mmt,
+             env.dcfg.raa_imt, max_row, env.dcfg.hot_threshold, rfms, alerts_sent, alerts_on[int'(ROW_REFAB)],
+             alerts_on[int'(ROW_REFSB)], alerts_on[int'(ROW_RFMAB)], alerts_on[int'(ROW_RFMSB)], raa_bad, hot_bad);
+    if (raa_bad != 0) sf_tb_report::error($sformatf("%0d ACTs took a DIMM RAA count past RAA.MMT", raa_bad));
+    if (hot_bad != 0)
+      sf_tb_report::error($sformatf("%0d ACTs took a row past HOT_ROW.THRESHOLD within a refresh window", hot_bad));
+    if (refresh_alerts && alerts_sent == 0) sf_tb_report::error("no CA-parity error landed on a REF or RFM");
+  endtask
+endclass
+
+// One random legal parameter set per seed under mixed random traffic
+class test_random_params extends sf_param_test_base;
+  sf_param_set params;
+
+  function new();
+    super.new("test_random_params");
+    watchdog = 1500000;
+  endfunction
+
+  function void configure();
+    params = new();
+    params.draw(env, env.seed);
+  endfunction
+
+  task body();
+    sf_tb_report::info({"parameter set: ", params.sprint(env)});
+    env.fw.boot();
+    make_pool(96);
+    prefill();
+    id_count    = 8;
+    illegal_pct = 4;
+    range_pct   = 4;
+    write_pct   = 45;
+    set_backpressure(80, 2);
+    traffic(250);
+    env.drain();
+
+    // A wider pool with many IDs and no backpressure
+    make_pool(512);
+    prefill();
+    id_count = 256;
+    set_backpressure(100, 0);
+    traffic(250);
+    env.drain();
+    $display("random parameters: %0d DIMM timing violations with %s", env.counted_violations(),
+             params.sprint(env));
+  endtask
+endclass
+
+// Shadow timing set committed under saturated traffic, and back again
+class test_shadow_commit extends sf_param_test_base;
+  function new();
+    super.new("test_shadow_commit");
+    watchdog = 600000;
+  endfunction
+
+  function void configure();
+    env.fw.page_policy = 1;
+  endfunction
+
+  // Every register slower by up to three cycles, RCD by four, REFI shorter
+  function timing_cfg_t slower(timing_cfg_t base);
+    timing_cfg_t t;
+    t          = base;
+    t.rcd      = base.rcd + 4;
+    t.rp       = base.rp + 8'($urandom % 4);
+    t.ras      = base.ras + 8'($urandom % 4);
+    t.rc       = t.ras + t.rp + 8'($urandom % 2);
+    if (t.rc < base.rc) t.rc = base.rc;
+    t.rrd_s    = base.rrd_s + 8'($urandom % 2);
+    t.rrd_l    = base.rrd_l + 8'($urandom % 2);
+    t.faw      = base.faw + 8'($urandom % 3);
+    t.ccd_l_wr = base.ccd_l_wr + 8'($urandom % 3);
+    t.wtr_s    = base.wtr_s + 8'($urandom % 3);
+    t.wtr_l    = base.wtr_l + 8'($urandom % 3);
+    t.wr       = base.wr + 8'($urandom % 4);
+    t.rtp      = base.rtp + 8'($urandom % 3);
+    t.refsbrd  = base.refsbrd + 8'($urandom % 3);
+    t.rfc1     = base.rfc1 + 10'($urandom % 16);
+    t.rfcsb    = base.rfcsb + 10'($urandom % 16);
+    t.refi     = base.refi - 16'($urandom % 200);
+    return t;
+  endfunction
+
+  // Commit under traffic; returns the cycles the commit took
+  task commit(timing_cfg_t t, output longint cycles);
+    longint start;
+    start = env.now();
+    env.fw.set_timing(t);
+    cycles = env.now() - start;
+  endtask
+
+  task body();
+    timing_cfg_t fast;
+    timing_cfg_t slow;
+    longint      cycles[2];
+    int          seen[3][2];
+    real         util[2];
+
+    env.fw.boot();
+    start_watch();
+    fast = env.tm.to_regs();
+    slow = slower(fast);
+    make_pool(1024);
+    prefill();
+    write_pct = 30;
+    feed_pool(64);
+
+    env.wait_cycles(1000);
+    clear_rcd();
+    measure(2000, util);
+    seen[0] = min_rcd;
+
+    commit(slow, cycles[0]);
+    env.wait_cycles(200);
+    clear_rcd();
+    measure(2000, util);
+    seen[1] = min_rcd;
+
+    commit(fast, cycles[1]);
+    env.wait_cycles(200);
+    clear_rcd();
+    measure(2000, util);
+    seen[2] = min_rcd;
+    stop_feeders();
+    env.drain();
+
+    $display("shadow commit under traffic: commits took %0d and %0d cycles; shortest ACT to column command %0d/%0d cycles with RCD %0d, %0d/%0d with RCD %0d, %0d/%0d after switching back; %0d DIMM violations",
+             cycles[0], cycles[1], seen[0][0], seen[0][1], fast.rcd, seen[1][0], seen[1][1], slow.rcd, seen[2][0],
+             seen[2][1], env.counted_violations());
+    for (int g = 0; g < 2; g++) begin
+      if (seen[0][g] >= int'(slow.rcd))
+        sf_tb_report::error($sformatf("group %0d never issued a column command closer than the slow RCD before the commit", g));
+      if (seen[1][g] < int'(slow.rcd))
+        sf_tb_report::error($sformatf("group %0d: ACT to column command %0d cycles after committing RCD %0d", g,
+                                      seen[1][g], slow.rcd));
+      if (seen[2][g] >= int'(slow.rcd))
+        sf_tb_report::error($sformatf("group %0d still spaces ACT and column command by %0d after committing RCD %0d",
+                                      g, seen[2][g], fast.rcd));
+    end
+  endtask
+endclass
+
+// Sequential single-ID streams: writes, reads, then reads and writes together
+class test_seq_throughput extends sf_param_test_base;
+  function new();
+    super.new("test_seq_throughput");
+    watchdog = 600000;
+  endfunction
+
+  task body();
+    bit [39:0] base;
+    int        lines;
+    real       util[3][2];
+    string     names[3] = '{"writes", "reads", "mix"};
+
+    env.fw.boot();
+    set_backpressure(100, 0);
+    lines = 4096;
+    base  = 0;
+
+    for (int p = 0; p < 4; p++) feed(p, 1, base, lines, p, 4);
+    env.wait_cycles(400);
+    measure(1200, util[0]);
+    wait_feeders();
+    env.drain();
+
+    for (int p = 0; p < 4; p++) feed(p, 0, base, lines, p, 4);
+    env.wait_cycles(400);
+    measure(1200, util[1]);
+    wait_feeders();
+    env.drain();
+
+    // Ports 0 and 1 read the first region while 2 and 3 write the next one
+    for (int p = 0; p < 2; p++) feed(p, 0, base, lines, p, 2);
+    for (int p = 2; p < 4; p++) feed(p, 1, base + 40'(lines), lines, p - 2, 2);
+    env.wait_cycles(600);
+    measure(2000, util[2]);
+    stop_feeders();
+    env.drain();
+
+    for (int k = 0; k < 3; k++) begin
+      $display("sequential %s: data-bus utilization group 0 %s, group 1 %s (target 85%%)", names[k],
+               percent(util[k][0]), percent(util[k][1]));
+      if (util[k][0] < 0.85 || util[k][1] < 0.85)
+        sf_tb_report::error($sformatf("sequential %s below 85%% data-bus utilization", names[k]));
+    end
+  endtask
+endclass
+
+// Closed-page random lines; the population comes from the seed: 1, 2 or 4 ranks
+class test_random_closed_page extends sf_param_test_base;
+  int ranks;
+
+  function new();
+    super.new("test_random_closed_page");
+    watchdog = 600000;
+  endfunction
+
+  function void configure();
+    case ((env.seed - 1) % 3)
+      0: set_population(0, 0);
+      1: set_population(0, 1);
+      default: set_population(1, 1);
+    endcase
+    ranks = env.map.ranks();
+    env.fw.page_policy = 1;
+  endfunction
+
+  task body();
+    real util[2];
+    real act_bound;
+    real bound;
+    real mean;
+    int  faw;
+
+    env.fw.boot();
+    set_backpressure(100, 0);
+    make_pool(4096);
+    prefill();
+    write_pct = 0;
+    feed_pool(256);
+    env.wait_cycles(600);
+    measure(2000, util);
+    stop_feeders();
+    env.drain();
+
+    // Four ACTs per tFAW per rank, each ACT one line
+    faw       = int'(env.tm.to_regs().faw);
+    act_bound = 4.0 * real'(ranks) / real'(faw);
+    bound     = (act_bound < 1.0) ? act_bound : 1.0;
+    mean      = (util[0] + util[1]) / 2.0;
+    $display("random closed-page lines, %0d rank(s): %0.3f and %0.3f lines per cycle per group; activate bound %0.2f, line bound 1.00, target 85%% of %0.2f = %0.3f; reached %s of the bound",
+             ranks, util[0], util[1], act_bound, bound, 0.85 * bound, percent(mean / bound));
+    if (mean < 0.85 * bound)
+      sf_tb_report::error($sformatf("random closed-page lines at %s of the bound with %0d rank(s)",
+                                    percent(mean / bound), ranks));
+  endtask
+endclass
+
+// All four ports reading and writing at once, against two lines per cycle
+class test_full_rate extends sf_param_test_base;
+  function new();
+    super.new("test_full_rate");
+    watchdog = 600000;
+  endfunction
+
+  task body();
+    bit [39:0] base;
+    int        lines;
+    int        done_before;
+    int        done_after;
+    int        span;
+    real       util[2];
+    real       moved;
+
+    env.fw.boot();
+    set_backpressure(100, 0);
+    lines = 4096;
+    base  = 0;
+    for (int p = 0; p < 4; p++) feed(p, 1, base, lines, p, 4);
+    wait_feeders();
+    env.drain();
+
+    for (int p = 0; p < 4; p++) begin
+      feed(p, 0, base, lines, p, 4);
+      feed(p, 1, base + 40'(lines), lines, p, 4);
+    end
+    env.wait_cycles(600);
+    done_before = 0;
+    foreach (env.agent[p]) done_before += env.agent[p].reads_done + env.agent[p].writes_done;
+    span = 2000;
+    measure(span, util);
+    done_after = 0;
+    foreach (env.agent[p]) done_after += env.agent[p].reads_done + env.agent[p].writes_done;
+    stop_feeders();
+    env.drain();
+
+    moved = real'(done_after - done_before) / real'(span);
+    $display("full rate, four ports reading and writing: data bus %0.3f lines per cycle (group 0 %s, group 1 %s), %0.3f lines per cycle completed at the ports; peak 2.00 (204.8 GB/s), target 85%% = 1.70",
+             util[0] + util[1], percent(util[0]), percent(util[1]), moved);
+    if (util[0] + util[1] < 1.7)
+      sf_tb_report::error($sformatf("full-rate traffic moves %0.3f lines per cycle, below 85%% of the peak",
+                                    util[0] + util[1]));
+  endtask
+endclass
+
+// Saturated row-hit traffic at a short REFI; the seed picks POSTPONE_MAX and the refresh mode
+class test_refresh_postpone_limit extends sf_param_test_base;
+  function new();
+    super.new("test_refresh_postpone_limit");
+    watchdog = 900000;
+  endfunction
+
+  function void configure();
+    int limits[4] = '{1, 4, 8, 15};
+    env.dcfg.postpone_max = limits[(env.seed - 1) % 4];
+    env.dcfg.pullin_max   = 0;
+    env.dcfg.same_bank    = env.seed % 2;
+    env.tm.tREFI          = 8 * 390;
+    env.fw.page_policy    = 0;
+  endfunction
+
+  task body();
+    bit [39:0] base;
+    int        lines;
+    int        refi;
+    longint    start;
+    int        owed;
+    int        refs;
+
+    env.fw.boot();
+    set_backpressure(100, 0);
+    lines = 2048;
+    base  = 0;
+    for (int p = 0; p < 4; p++) feed(p, 1, base, lines, p, 4);
+    wait_feeders();
+    env.drain();
+
+    // Reads stream through the same rows again and again
+    refi  = int'(env.tm.to_regs().refi);
+    start = env.now();
+    while (env.now() - start < longint'(env.dcfg.postpone_max + 4) * longint'(refi) * 2) begin
+      for (int p = 0; p < 4; p++) feed(p, 0, base, lines, p, 4);
+      wait_feeders();
+    end
+    env.drain();
+
+    owed = 0;
+    refs = 0;
+    for (int c = 0; c < 5; c++) begin
+      for (int g = 0; g < 2; g++) begin
+        if (!env.in_service[c]) continue;
+        if (env.phy[c].dimm[g].max_ref_owed > owed) owed = env.phy[c].dimm[g].max_ref_owed;
+        if (c == reference_channel()) refs += env.phy[c].dimm[g].ref_count[0];
+      end
+    end
+    $display("refresh at the postpone limit, %s refresh, REFI %0d: largest DIMM refresh count %0d against POSTPONE_MAX + 1 = %0d over %0d cycles, %0d REF commands on the reference channel",
+             env.dcfg.same_bank ? "same-bank" : "all-bank", refi, owed, env.dcfg.postpone_max + 1,
+             env.now() - start, refs);
+    if (owed > env.dcfg.postpone_max + 1)
+      sf_tb_report::error($sformatf("a DIMM owed %0d refreshes, above POSTPONE_MAX + 1", owed));
+    if (refs == 0) sf_tb_report::error("no refresh under saturated traffic");
+  endtask
+endclass
+
+// Two unmarked failed devices in one channel while another channel is dead
+class test_beyond_design extends sf_param_test_base;
+  function new();
+    super.new("test_beyond_design");
+    watchdog = 50000000;
+  endfunction
+
+  static function string device_kind(int kind);
+    case (kind)
+      1:       return "pattern";
+      2:       return "stuck-at-0";
+      3:       return "stuck-at-1";
+      4:       return "random";
+      default: return "single-lane";
+    endcase
+  endfunction
+
+  static function string dead_kind_name(int kind);
+    case (kind)
+      1:       return "garbage";
+      2:       return "zeros";
+      3:       return "all ones";
+      4:       return "silence";
+      default: return "stale data";
+    endcase
+  endfunction
+
+  task body();
+    int        trials;
+    int        batch;
+    int        done;
+    int        flagged;
+    int        dead_chan;
+    int        dead_kind;
+    int        bad_chan;
+    int        dev[2];
+    int        kind[2];
+    bit [7:0]  pattern[2];
+    string     setting;
+    string     listed[$];
+    sf_axi_txn reads[$];
+    int        killed;
+    bit [2047:0] written[bit [39:0]];
+
+    if (!$value$plusargs("TRIALS=%d", trials)) trials = 20000;
+    env.fw.boot();
+    make_pool(1024);
+    foreach (pool[i]) begin
+      if (written.exists(pool[i])) continue;
+      written[pool[i]] = env.random_line_data();
+      while (env.agent[i % 4].pending() > depth) env.wait_cycles(1);
+      void'(env.write_line(i % 4, pool[i], 8'(i % 16), written[pool[i]]));
+    end
+    env.drain();
+    env.sb.list_misses = 1;
+    batch   = 128;
+    killed  = -1;
+    done    = 0;
+    flagged = 0;
+
+    while (done < trials) begin
+      // The second half runs with the dead channel killed by firmware
+      if (killed < 0 && done >= trials / 2) begin
+        killed = int'($urandom % 5);
+        env.kill_channel(killed);
+      end
+
+      dead_chan = (killed >= 0) ? killed : int'($urandom % 5);
+      dead_kind = 1 + int'($urandom % 5);
+      do bad_chan = int'($urandom % 5); while (bad_chan == dead_chan);
+      dev[0] = int'($urandom % 10);
+      do dev[1] = int'($urandom % 10); while (dev[1] == dev[0]);
+      for (int i = 0; i < 2; i++) begin
+        kind[i]    = 1 + int'($urandom % 5);
+        pattern[i] = 8'(1 + $urandom % 255);
+      end
+      env.dead_channel(dead_chan, dead_kind);
+      for (int i = 0; i < 2; i++) env.device_fault(-1, bad_chan, dev[i], kind[i], pattern[i]);
+      setting = $sformatf("channel %0d dead as %s%s, channel %0d devices %0d (%s %02h) and %0d (%s %02h)",
+                          dead_chan, dead_kind_name(dead_kind), (killed >= 0) ? " and killed" : "", bad_chan,
+                          dev[0], device_kind(kind[0]), pattern[0], dev[1], device_kind(kind[1]), pattern[1]);
+
+      reads.delete();
+      for (int i = 0; i < batch && done + i < trials; i++) begin
+        while (env.agent[i % 4].pending() > 100) env.wait_cycles(1);
+        reads.push_back(env.read_line(i % 4, pool[$urandom % pool.size()], 8'($urandom % 16)));
+      end
+      env.drain();
+      foreach (reads[i]) begin
+        if (reads[i].resp == 2'b10) flagged++;
+        else
+          listed.push_back($sformatf("line %0h group %0d: response %0d with %s data; %s", reads[i].line,
+                                     reads[i].group, reads[i].resp,
+                                     (reads[i].rline == written[reads[i].line]) ? "right" : "wrong", setting));
+      end
+      done += reads.size();
+      env.clear_faults();
+    end
+    env.sb.list_misses = 0;
+
+    $display("beyond design: %0d of %0d trials flagged uncorrectable (%0.3f%%, target 99.9%%), %0d not flagged",
+             flagged, done, 100.0 * real'(flagged) / real'(done), done - flagged);
+    foreach (listed[i]) $display("  miss %0d: %s", i, listed[i]);
+    if (real'(flagged) < 0.999 * real'(done))
+      sf_tb_report::error($sformatf("only %0d of %0d beyond-design trials flagged uncorrectable", flagged, done));
+  endtask
+endclass
+
+// CTRL.ENABLE cleared with reads and writes in flight, including writes whose W beats come later
+class test_enable_clear extends sf_param_test_base;
+  bit     checking;
+  int     handshakes;
+
+  function new();
+    super.new("test_enable_clear");
+    watchdog = 600000;
+  endfunction
+
+  task watch_ports();
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        if (!checking) continue;
+        for (int p = 0; p < 4; p++) begin
+          if ((env.axi_vif[p].arvalid && env.axi_vif[p].arready) ||
+              (env.axi_vif[p].awvalid && env.axi_vif[p].awready)) begin
+            handshakes++;
+            sf_tb_report::error($sformatf("port %0d accepted a request in cycle %0d with CTRL.ENABLE clear", p,
+                                          env.now()));
+          end
+        end
+      end
+    join_none
+  endtask
+
+  function int open_transfers();
+    int total;
+    total = 0;
+    foreach (env.agent[p]) total += env.agent[p].reads_open + env.agent[p].writes_open;
+    return total;
+  endfunction
+
+  task body();
+    sf_axi_txn held[4];
+    sf_axi_txn late[$];
+    int        in_flight;
+    int        waited;
+
+    env.fw.boot();
+    make_pool(256);
+    prefill();
+    watch_ports();
+    write_pct = 40;
+
+    for (int round = 0; round < 6; round++) begin
+      feed_depth = 60;
+      feed_pool(32);
+      env.wait_cycles(200 + int'($urandom % 400));
+
+      // One write per port whose W beats wait until after the clear
+      for (int p = 0; p < 4; p++) begin
+        held[p]        = sf_axi_txn::line_txn(1, pool[$urandom % pool.size()], 8'(40 + p), env.random_line_data());
+        held[p].w_hold = 1;
+        env.agent[p].queue(held[p]);
+      end
+      waited = 0;
+      while (waited < 2000 && (held[0].accept_time < 0 || held[1].accept_time < 0 || held[2].accept_time < 0 ||
+                               held[3].accept_time < 0)) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      stop_traffic = 1;
+
+      env.fw.ctrl = 0;
+      env.fw.write(SF_REG_CTRL, 0);
+      env.wait_cycles(1);
+      checking  = 1;
+      in_flight = open_transfers();
+      foreach (held[p]) held[p].w_hold = 0;
+
+      // Requests that arrive while ENABLE is clear wait at the ports
+      late.delete();
+      for (int p = 0; p < 4; p++) begin
+        late.push_back(env.read_line(p, pool[$urandom % pool.size()], 8'(48 + p)));
+        late.push_back(env.write_line(p, pool[$urandom % pool.size()], 8'(52 + p), env.random_line_data()));
+      end
+
+      // Everything accepted completes while requests still wait at the ports
+      waited = 0;
+      while (open_transfers() != 0 && waited < 20000) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      foreach (held[p])
+        if (held[p].accept_time >= 0 && !held[p].done)
+          sf_tb_report::error($sformatf("write with W beats sent after the clear on port %0d never completed", p));
+      if (open_transfers() != 0)
+        sf_tb_report::error($sformatf("%0d accepted transfers still open %0d cycles after CTRL.ENABLE cleared",
+                                      open_transfers(), waited));
+      env.wait_cycles(100);
+      foreach (late[i])
+        if (late[i].accept_time >= 0)
+          sf_tb_report::error($sformatf("request on port %0d accepted with CTRL.ENABLE clear", late[i].port));
+      $display("round %0d: CTRL.ENABLE cleared with %0d transfers accepted, all done in %0d cycles, %0d requests left waiting at the ports",
+               round, in_flight, waited, env.agent[0].pending() + env.agent[1].pending() +
+               env.agent[2].pending() + env.agent[3].pending());
+
+      checking = 0;
+      env.fw.enable();
+      wait_feeders();
+      stop_traffic = 0;
+      env.drain();
+    end
+    if (handshakes != 0) sf_tb_report::error($sformatf("%0d requests accepted with CTRL.ENABLE clear", handshakes));
+  endtask
+endclass
+
+function automatic sf_test_base sf_test_create_param(string name);
+  test_row_hammer             row_hammer;
+  test_random_params          random_params;
+  test_shadow_commit          shadow_commit;
+  test_seq_throughput         seq_throughput;
+  test_random_closed_page     random_closed_page;
+  test_full_rate              full_rate;
+  test_refresh_postpone_limit refresh_postpone_limit;
+  test_beyond_design          beyond_design;
+  test_enable_clear           enable_clear;
+  case (name)
+    "test_row_hammer":             begin row_hammer = new(); return row_hammer; end
+    "test_random_params":          begin random_params = new(); return random_params; end
+    "test_shadow_commit":          begin shadow_commit = new(); return shadow_commit; end
+    "test_seq_throughput":         begin seq_throughput = new(); return seq_throughput; end
+    "test_random_closed_page":     begin random_closed_page = new(); return random_closed_page; end
+    "test_full_rate":              begin full_rate = new(); return full_rate; end
+    "test_refresh_postpone_limit": begin refresh_postpone_limit = new(); return refresh_postpone_limit; end
+    "test_beyond_design":          begin beyond_design = new(); return beyond_design; end
+    "test_enable_clear":           begin enable_clear = new(); return enable_clear; end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,1458 @@
+// Live rebuild of a replaced DIMM: join, walk, watermark, share and the ways a rebuild stops
+
+virtual class sf_rebuild_test_base extends sf_alert_test_base;
+  // Channel under rebuild and what the testbench has seen of it
+  int        chan = -1;
+  bit        running;
+  bit        joined;
+  bit        completed;
+  longint    start_time = -1;
+  longint    join_time  = -1;
+  longint    end_time   = -1;
+  int        isolation_leaks;
+  bit        join_watch;
+
+  // Last MRR value of every channel, as the MRR registers must hold it
+  bit [7:0]  mrr_expected[5];
+
+  // Watermarks as last read over APB, and how far the stored-data check has followed them
+  bit [31:0] walk[2];
+  longint    checked_index[2];
+  bit        check_values = 1;
+  int        lines_passed;
+  int        parity_errors;
+  int        value_errors;
+  int        walk_backwards;
+  bit        polling;
+  bit        stop_polling;
+  int        poll_gap = 48;
+  int        check_cap = 8192;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walk order
+  // ---------------------------------------------------------------------------
+
+  function int bg_bits();
+    return int'(env.map.pop.bg_log2);
+  endfunction
+
+  function int bank_bits();
+    return int'(env.map.pop.bank_log2);
+  endfunction
+
+  function int row_bits();
+    return int'(env.map.pop.row_bits);
+  endfunction
+
+  function longint group_lines();
+    return longint'(env.map.ranks()) << (row_bits() + ColWidth + bank_bits() + bg_bits());
+  endfunction
+
+  // Line at a walk index: rank, row, column, bank, bank group, bank group lowest
+  function dram_addr_t walk_addr(longint index);
+    dram_addr_t addr;
+    addr      = '0;
+    addr.bg   = BgWidth'(index & ((64'd1 << bg_bits()) - 1));
+    index     = index >> bg_bits();
+    addr.bank = BankWidth'(index & ((64'd1 << bank_bits()) - 1));
+    index     = index >> bank_bits();
+    addr.col  = ColWidth'(index & ((64'd1 << ColWidth) - 1));
+    index     = index >> ColWidth;
+    addr.row  = RowWidth'(index & ((64'd1 << row_bits()) - 1));
+    index     = index >> row_bits();
+    addr.rank = RankWidth'(index);
+    return addr;
+  endfunction
+
+  function longint walk_index(bit [31:0] value);
+    walk_pos_t pos;
+    longint    index;
+    if (value == '1) return group_lines();
+    pos   = walk_pos_t'(value);
+    index = longint'(pos.rank);
+    index = (index << row_bits()) | longint'(pos.row);
+    index = (index << ColWidth) | longint'(pos.col);
+    index = (index << bank_bits()) | longint'(pos.bank);
+    index = (index << bg_bits()) | longint'(pos.bg);
+    return index;
+  endfunction
+
+  function bit [39:0] walk_line(int group, longint index);
+    return env.map.encode(1'(group), walk_addr(index));
+  endfunction
+
+  function longint line_index(bit [39:0] line, output int group);
+    bit         line_group;
+    dram_addr_t addr;
+    env.map.decode(line, line_group, addr);
+    group = int'(line_group);
+    return walk_index(32'(walk_pos(addr)));
+  endfunction
+
+  // per_group distinct lines of each group among the first span walk positions
+  function void make_walk_pool(int per_group, longint span);
+    bit     taken[longint];
+    longint index;
+    pool.delete();
+    for (int g = 0; g < 2; g++) begin
+      taken.delete();
+      while (taken.size() < per_group) begin
+        index = longint'({$urandom, $urandom} % span);
+        if (taken.exists(index)) continue;
+        taken[index] = 1;
+        pool.push_back(walk_line(g, index));
+      end
+    end
+    pool.shuffle();
+  endfunction
+
+  // Every line of the first span walk positions of both groups, written once
+  task fill_walk_region(longint span);
+    for (longint i = 0; i < span; i++) begin
+      for (int g = 0; g < 2; g++) begin
+        int port;
+        port = int'((2 * i + g) % 4);
+        while (env.agent[port].pending() > 48) env.wait_cycles(1);
+        void'(env.write_line(port, walk_line(g, i), random_id(), env.random_line_data()));
+      end
+    end
+    env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+
+  task saturate(int write_share);
+    set_backpressure(100, 0);
+    depth     = 64;
+    id_count  = 16;
+    write_pct = write_share;
+    traffic_background(100000000);
+  endtask
+
+  task quiet();
+    stop_traffic = 1;
+    wait_traffic();
+    stop_traffic = 0;
+    env.drain(100000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rebuild flow
+  // ---------------------------------------------------------------------------
+
+  task boot();
+    env.fw.boot();
+    foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
+  endtask
+
+  // Firmware kill, then the channel's DIMMs are swapped. A stale DIMM starts with what the old
+  // one held at the kill.
+  task kill_channel(int victim);
+    env.kill_channel(victim);
+    env.wait_cycles(4 * env.fw.alert_window);
+  endtask
+
+  function bit [639:0] random_burst();
+    bit [639:0] burst;
+    for (int i = 0; i < 20; i++) burst[32 * i +: 32] = $urandom;
+    return burst;
+  endfunction
+
+  function void replace_dimms(int victim, bit stale);
+    for (int g = 0; g < 2; g++) begin
+      env.phy[victim].dimm[g].clear_faults();
+      env.phy[victim].dimm[g].replace(stale);
+      env.ras.dead_kind[g][victim] = 0;
+      for (int d = 0; d < 10; d++) env.ras.dev_kind[g][victim][d] = 0;
+    end
+    env.phy[victim].stuck_alert = 0;
+  endfunction
+
+  task begin_rebuild(int victim, int share);
+    bit [31:0] state;
+    bit [31:0] status;
+    bit [7:0]  value;
+
+    // A new mode register value shows that the list reached this channel alone
+    do value = 8'($urandom); while (value == mrr_expected[victim]);
+    env.fw.mr_data[env.fw.mrr_index] = value;
+    mrr_expected[victim] = value;
+
+    chan          = victim;
+    joined        = 0;
+    completed     = 0;
+    join_time     = -1;
+    end_time      = -1;
+    walk          = '{0, 0};
+    checked_index = '{0, 0};
+    env.phy[victim].set_checking(1);
+    start_join_watch();
+    running    = 1;
+    start_time = env.now();
+    env.fw.start_rebuild(victim, share);
+    sf_tb_report::info($sformatf("rebuild of channel %0d started, SHARE %0d", victim, share));
+
+    env.fw.read(SF_REG_STATUS, status);
+    env.fw.read(SF_REG_CHAN_STATE, state);
+    if (!status[SF_REG_STATUS_REBUILD_BUSY_LSB])
+      sf_tb_report::error($sformatf("STATUS %02h right after REBUILD_START, REBUILD_BUSY expected", status));
+    if (!joined && state[2 * victim +: 2] != 2'(CH_ISOLATED))
+      sf_tb_report::error($sformatf("channel %0d reads state %0d while its init list plays, ISOLATED expected",
+                                    victim, state[2 * victim +: 2]));
+  endtask
+
+  task start_join_watch();
+    if (join_watch) return;
+    join_watch = 1;
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (env.sys.rst_n && running && !joined) watch_isolated();
+      end
+    join_none
+  endtask
+
+  // The join REFab is the first REFab the isolated channel gets, since the init list has none.
+  // Until then it may see nothing but the list's commands.
+  local function void watch_isolated();
+    phy_row_t row;
+    phy_col_t col;
+    for (int g = 0; g < 2; g++) begin
+      row = env.phy_vif[chan].row[g];
+      col = env.phy_vif[chan].col[g];
+      if (row.op == ROW_REFAB) begin
+        joined               = 1;
+        join_time            = env.now();
+        env.in_service[chan] = 1;
+        env.ras.rebuild_join(chan);
+        sf_tb_report::info($sformatf("channel %0d joined %0d cycles after the start", chan, join_time - start_time));
+        return;
+      end
+      if (row.op == ROW_ACT || row.op == ROW_REFSB || row.op == ROW_RFMAB || row.op == ROW_RFMSB ||
+          col.op == COL_RD || col.op == COL_WR) begin
+        isolation_leaks++;
+        if (isolation_leaks <= 4)
+          sf_tb_report::error($sformatf("isolated channel %0d%s got %s / %s before its join", chan, g ? "B" : "A",
+                                        row.op.name(), col.op.name()));
+      end
+    end
+  endfunction
+
+  task wait_join(int limit = 40000);
+    bit [31:0] state;
+    bit [31:0] value;
+    longint    start;
+    string     wrong;
+    start = env.now();
+    while (!joined && env.now() - start < limit) env.wait_cycles(1);
+    if (!joined) begin
+      env.fw.read(SF_REG_CHAN_STATE, state);
+      sf_tb_report::fail($sformatf("channel %0d did not join within %0d cycles (CHAN_STATE %03h)", chan, limit, state));
+    end
+    env.wait_cycles(4);
+    env.fw.read(SF_REG_CHAN_STATE, state);
+    if (running && state[2 * chan +: 2] != 2'(CH_REBUILDING))
+      sf_tb_report::error($sformatf("channel %0d reads state %0d after its join, REBUILDING expected", chan,
+                                    state[2 * chan +: 2]));
+
+    // MRR results of the rebuild list land on the rebuilt channel only
+    wrong = "";
+    for (int g = 0; g < 2; g++) begin
+      for (int c = 0; c < 5; c++) begin
+        if (c == 0 || c == 4) env.fw.read(c == 4 ? (g ? SF_REG_MRR_G1_HI : SF_REG_MRR_G0_HI) :
+                                                  (g ? SF_REG_MRR_G1_LO : SF_REG_MRR_G0_LO), value);
+        if (value[8 * (c % 4) +: 8] != mrr_expected[c])
+          wrong = {wrong, $sformatf(" group %0d channel %0d reads %02h, expected %02h;", g, c, value[8 * (c % 4) +: 8],
+                                    mrr_expected[c])};
+      end
+    end
+    if (wrong != "") sf_tb_report::error({"MRR results after the rebuild list:", wrong});
+    start_polling();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Watermark poller and the check of every line it passes
+  // ---------------------------------------------------------------------------
+
+  task start_polling();
+    if (polling) return;
+    polling      = 1;
+    stop_polling = 0;
+    fork
+      begin
+        while (!stop_polling) begin
+          if (env.sys.rst_n && running && joined) poll_once();
+          env.wait_cycles(poll_gap);
+        end
+        polling = 0;
+      end
+    join_none
+  endtask
+
+  task poll_once();
+    bit [31:0] pos[2];
+    bit [31:0] status;
+    env.fw.read_walk(pos);
+    env.fw.read(SF_REG_STATUS, status);
+    if (!running || !env.sys.rst_n) return;
+    for (int g = 0; g < 2; g++) begin
+      if (pos[g] < walk[g] && status[SF_REG_STATUS_REBUILD_BUSY_LSB]) begin
+        walk_backwards++;
+        sf_tb_report::error($sformatf("WALK_POS%0d went back from %08h to %08h", g, walk[g], pos[g]));
+      end
+      if (pos[g] > walk[g]) begin
+        walk[g] = pos[g];
+        env.ras.walk_seen(g, pos[g], env.now());
+        check_passed(g, walk_index(pos[g]));
+      end
+    end
+    if (!status[SF_REG_STATUS_REBUILD_BUSY_LSB]) begin
+      running   = 0;
+      completed = status[SF_REG_STATUS_REBUILD_DONE_LSB];
+      end_time  = env.now();
+      sf_tb_report::info($sformatf("rebuild of channel %0d %s after %0d cycles, walk positions %08h and %08h", chan,
+                                   completed ? "completed" : "stopped", end_time - start_time, walk[0], walk[1]));
+    end
+  endtask
+
+  // Bursts of one line on every channel in service
+  function void stored(int group, dram_addr_t addr, output bit [639:0] seen[5]);
+    for (int c = 0; c < 5; c++) seen[c] = env.phy[c].dimm[group].peek(32'(addr));
+  endfunction
+
+  // A line the watermark has passed holds a whole stripe on every channel in service: parity
+  // holds, and a line the test wrote holds one of its allowed values
+  function bit line_complete(bit [39:0] line, int group, dram_addr_t addr, bit values);
+    sf_axi_txn  candidates[$];
+    bit [639:0] seen[5];
+    bit [639:0] expected[5];
+    bit         all;
+    stored(group, addr, seen);
+    if (env.in_service[0] && env.in_service[1] && env.in_service[2] && env.in_service[3] && env.in_service[4] &&
+        (seen[0] ^ seen[1] ^ seen[2] ^ seen[3]) != seen[4]) begin
+      parity_errors++;
+      if (parity_errors <= 8)
+        sf_tb_report::error($sformatf("group %0d line %08h passed by the watermark: parity burst is not the XOR of the data bursts",
+                                      group, 32'(addr)));
+      return 0;
+    end
+    if (!values || !env.sb.settled(line)) return 1;
+    env.sb.final_values(line, candidates);
+    if (candidates.size() == 0) return 1;
+    foreach (candidates[i]) begin
+      env.code.stripe_bursts(candidates[i].data, 1'(group), addr, expected);
+      all = 1;
+      for (int c = 0; c < 5; c++) if (env.in_service[c] && seen[c] != expected[c]) all = 0;
+      if (all) return 1;
+    end
+    value_errors++;
+    if (value_errors <= 8)
+      sf_tb_report::error($sformatf("group %0d line %08h passed by the watermark does not hold its data on every channel in service",
+                                    group, 32'(addr)));
+    return 0;
+  endfunction
+
+  function void check_passed(int group, longint upto);
+    longint last;
+    if (upto > group_lines()) upto = group_lines();
+    last = checked_index[group] + check_cap;
+    if (upto < last) last = upto;
+    for (longint i = checked_index[group]; i < last; i++) begin
+      dram_addr_t addr;
+      addr = walk_addr(i);
+      void'(line_complete(env.map.encode(1'(group), addr), group, addr, check_values));
+      lines_passed++;
+    end
+    checked_index[group] = last;
+  endfunction
+
+  task wait_walk(longint index, int limit, string what);
+    longint start;
+    start = env.now();
+    while (running && (walk_index(walk[0]) < index || walk_index(walk[1]) < index) && env.now() - start < limit)
+      env.wait_cycles(16);
+    if (walk_index(walk[0]) < index || walk_index(walk[1]) < index)
+      sf_tb_report::error($sformatf("%s: walk at %0d and %0d after %0d cycles, %0d expected", what,
+                                    walk_index(walk[0]), walk_index(walk[1]), env.now() - start, index));
+  endtask
+
+  task wait_end(int limit, string what, int gap = 32);
+    longint    start;
+    bit [31:0] status;
+    start = env.now();
+    while (running && env.now() - start < limit) begin
+      env.fw.read(SF_REG_STATUS, status);
+      if (!status[SF_REG_STATUS_REBUILD_BUSY_LSB] && running) begin
+        running   = 0;
+        completed = status[SF_REG_STATUS_REBUILD_DONE_LSB];
+        end_time  = env.now();
+        sf_tb_report::info($sformatf("rebuild of channel %0d %s after %0d cycles", chan,
+                                     completed ? "completed" : "stopped", end_time - start_time));
+      end
+      if (running) env.wait_cycles(gap);
+    end
+    if (running) sf_tb_report::fail($sformatf("%s: rebuild still busy after %0d cycles", what, limit));
+  endtask
+
+  // Pool lines after traffic has drained: below the watermark the rebuilt channel holds the line too
+  function void check_pool_stored(string what);
+    int         group;
+    int         below;
+    int         bad;
+    dram_addr_t addr;
+    bit         line_group;
+    below = 0;
+    bad   = 0;
+    foreach (pool[i]) begin
+      bit in_service;
+      env.map.decode(pool[i], line_group, addr);
+      group      = int'(line_group);
+      in_service = env.in_service[chan];
+      if (!completed && walk_index(32'(walk_pos(addr))) >= walk_index(walk[group])) env.in_service[chan] = 0;
+      else below++;
+      if (!line_complete(pool[i], group, addr, 1)) bad++;
+      env.in_service[chan] = in_service;
+    end
+    sf_tb_report::info($sformatf("%s: %0d pool lines stored correctly, %0d of them below the watermark", what,
+                                 pool.size() - bad, below));
+  endfunction
+
+  // End of a rebuild as status, channel state, interrupt and log show it
+  task check_end(bit expect_done, int expect_state, bit check_log);
+    bit [31:0] status;
+    bit [31:0] state;
+    bit [31:0] irq;
+    bit [31:0] log_status;
+    bit [31:0] info;
+    int        found;
+    int        others;
+    env.fw.read(SF_REG_STATUS, status);
+    if (status[SF_REG_STATUS_REBUILD_BUSY_LSB] || status[SF_REG_STATUS_REBUILD_DONE_LSB] != expect_done)
+      sf_tb_report::error($sformatf("STATUS %02h after the rebuild %s", status, expect_done ? "completed" : "stopped"));
+    env.fw.read(SF_REG_CHAN_STATE, state);
+    if (state[2 * chan +: 2] != 2'(expect_state))
+      sf_tb_report::error($sformatf("channel %0d reads state %0d after the rebuild ended, %0d expected", chan,
+                                    state[2 * chan +: 2], expect_state));
+    env.fw.read(SF_REG_IRQ_STATUS, irq);
+    if (!irq[SF_REG_IRQ_STATUS_REBUILD_LSB])
+      sf_tb_report::error($sformatf("IRQ_STATUS %03h after the rebuild ended, REBUILD expected", irq));
+    if (!check_log) return;
+
+    env.fw.read(SF_REG_LOG_STATUS, log_status);
+    found  = 0;
+    others = 0;
+    for (int i = 0; i < 2 * ErrorLogDepth; i++) begin
+      env.fw.read(SF_REG_LOG_INFO, info);
+      if (!info[31]) break;
+      if (info[10:8] == 3'(ERR_REBUILD)) begin
+        found++;
+        if (info[3:1] != 3'(chan) || info[7:4] != 4'(expect_done ? 0 : 1))
+          sf_tb_report::error($sformatf("rebuild log entry LOG_INFO %08h, channel %0d and DEV %0d expected", info,
+                                        chan, expect_done ? 0 : 1));
+      end else begin
+        others++;
+      end
+      env.fw.write(SF_REG_LOG_POP, 1);
+    end
+    sf_tb_report::info($sformatf("log after the rebuild: %0d rebuild entries, %0d others, OVERFLOW %0d", found,
+                                 others, log_status[31:16]));
+    if (found != 1 && log_status[31:16] == 0)
+      sf_tb_report::error($sformatf("%0d ERR_REBUILD entries logged for one rebuild end", found));
+  endtask
+
+  // A rebuild stopped by a kill of its own channel leaves that channel KILLED
+  task kill_rebuilding(string what);
+    env.kill_channel(chan);
+    env.ras.rebuild_end();
+    wait_end(20000, what);
+    check_end(0, int'(CH_KILLED), 0);
+  endtask
+
+  task stop_background();
+    stop_polling = 1;
+    while (polling) env.wait_cycles(1);
+  endtask
+
+  function void report_walk(string what);
+    sf_tb_report::info($sformatf("%s: watermark passed %0d lines, %0d parity and %0d data errors found as it passed",
+                                 what, lines_passed, parity_errors, value_errors));
+  endfunction
+endclass
+
+// Rebuild under saturated random traffic on all four ports. The walk's first lines are the hot
+// pool, so host writes keep meeting walk steps. A full rebuild of even the smallest population
+// takes millions of cycles, so the complete run with its patrol pass is test_rebuild_full.
+class test_rebuild_saturated extends sf_rebuild_test_base;
+  longint span = 2048;
+
+  function new(string name = "test_rebuild_saturated");
+    super.new(name);
+    watchdog = 600000;
+  endfunction
+
+  function void configure();
+    env.fw.patrol_interval = 4;
+  endfunction
+
+  task body();
+    int        victim;
+    longint    walk_start;
+    real       util[2];
+    bit [31:0] steps;
+    bit [31:0] mismatch;
+    bit [31:0] patrol;
+
+    // Every line of the region is written, since patrol counts a never-written line as a mismatch
+    boot();
+    fill_walk_region(span);
+    make_walk_pool(256, span);
+
+    // Writes after the kill leave the old content stale on the new DIMM
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    write_pct = 60;
+    traffic(60);
+    env.drain();
+    replace_dimms(victim, 1);
+
+    check_values = 0;
+    saturate(40);
+    env.wait_cycles(400);
+    begin_rebuild(victim, 64);
+    wait_join();
+    walk_start = env.now();
+    env.stats_clear();
+    wait_walk(span, 200000, "saturated rebuild");
+    util[0] = env.utilization(0);
+    util[1] = env.utilization(1);
+    $display("rebuild of channel %0d under saturated traffic: %0d lines per group walked in %0d cycles, data-bus use %0.1f%% and %0.1f%%",
+             victim, span, env.now() - walk_start, 100.0 * util[0], 100.0 * util[1]);
+    quiet();
+
+    check_pool_stored("after the saturated rebuild");
+    write_pct = 0;
+    read_back("pool read below the watermark");
+    report_walk("saturated rebuild");
+
+    // Patrol over the walked region finds no parity mismatch. At one step per four cycles it
+    // stays inside the written region.
+    env.fw.write(SF_REG_PATROL_CMD, sf_firmware::field(1, SF_REG_PATROL_CMD_START_LSB));
+    env.wait_cycles(7000);
+    env.fw.read(SF_REG_PATROL_STATUS, patrol);
+    env.fw.read(SF_REG_PATROL_STEPS, steps);
+    env.fw.read(SF_REG_PATROL_MISMATCH, mismatch);
+    $display("patrol pass after the rebuild: %0d steps in 7000 cycles, %0d parity mismatches, PATROL_STATUS %0h", steps,
+             mismatch, patrol);
+    if (steps == 0) sf_tb_report::error("patrol pass started by PATROL_CMD made no step");
+    if (mismatch != 0) sf_tb_report::error($sformatf("patrol found %0d parity mismatches after the rebuild", mismatch));
+    stop_background();
+    kill_rebuilding("end of test");
+  endtask
+endclass
+
+// The whole rebuild and a whole patrol pass on the smallest population. Runs outside the
+// regular suite because it takes tens of millions of cycles.
+class test_rebuild_full extends test_rebuild_saturated;
+  function new();
+    super.new("test_rebuild_full");
+    watchdog = 40000000;
+  endfunction
+
+  function void configure();
+    pop_cfg_t pop;
+    env.dcfg.bg_log2   = 1;
+    env.dcfg.bank_log2 = 0;
+    env.dcfg.row_bits  = 14;
+    pop = env.dcfg.pop();
+    env.map.set_layout(pop, 0);
+    env.fw.patrol_interval = 1;
+  endfunction
+
+  task body();
+    int        victim;
+    bit [31:0] patrol;
+    bit [31:0] mismatch;
+    bit [31:0] steps;
+    longint    start;
+    longint    unwritten;
+
+    boot();
+    make_pool(512);
+    prefill();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    write_pct = 60;
+    traffic(60);
+    env.drain();
+    replace_dimms(victim, 1);
+
+    check_values = 0;
+    poll_gap     = 2000;
+    saturate(40);
+    begin_rebuild(victim, 64);
+    wait_join();
+    env.wait_cycles(100000);
+    quiet();
+    write_pct = 40;
+    set_backpressure(90, 2);
+    traffic_background(400);
+    wait_end(30000000, "full rebuild");
+    wait_traffic();
+    env.drain();
+    $display("full rebuild of channel %0d: %0d cycles for %0d lines per group", victim, end_time - start_time,
+             group_lines());
+    check_end(1, int'(CH_HEALTHY), 0);
+    env.fw.read_walk(walk);
+    if (walk[0] != '1 || walk[1] != '1)
+      sf_tb_report::error($sformatf("WALK_POS reads %08h and %08h after the rebuild completed", walk[0], walk[1]));
+    env.killed[victim] = 0;
+    env.ras.rebuild_end();
+    stop_background();
+    report_walk("full rebuild");
+
+    start = env.now();
+    env.fw.write(SF_REG_PATROL_CMD, sf_firmware::field(1, SF_REG_PATROL_CMD_START_LSB));
+    env.fw.poll(SF_REG_PATROL_STATUS, sf_firmware::field(3, 0), sf_firmware::field(1, SF_REG_PATROL_STATUS_DONE_LSB),
+                10000000, "full patrol pass");
+    env.fw.read(SF_REG_PATROL_STEPS, steps);
+    env.fw.read(SF_REG_PATROL_MISMATCH, mismatch);
+    // Every line the hosts never wrote holds poison and fails the check, every written line passes
+    unwritten = 2 * group_lines() - longint'(env.sb.lines.size());
+    $display("full patrol pass after the rebuild: %0d cycles, %0d steps, %0d parity mismatches, %0d lines never written",
+             env.now() - start, steps, mismatch, unwritten);
+    if (longint'(mismatch) != unwritten)
+      sf_tb_report::error($sformatf("patrol found %0d parity mismatches, %0d lines were never written", mismatch,
+                                    unwritten));
+    write_pct = 0;
+    read_back("after the full rebuild");
+  endtask
+endclass
+
+// Walk progress against SHARE under saturated host traffic
+class test_rebuild_share extends sf_rebuild_test_base;
+  localparam int Warmup = 2000;
+  localparam int Window = 20000;
+
+  function new();
+    super.new("test_rebuild_share");
+    watchdog = 800000;
+  endfunction
+
+  task body();
+    int        shares[3] = '{13, 32, 64};
+    int        victim;
+    bit [31:0] first[2];
+    bit [31:0] last[2];
+    longint    t0;
+    longint    t1;
+    real       target;
+    real       rate[2];
+    real       util[2];
+
+    boot();
+
+    // Every line the walks reach is written, so no walk step reads UE and the log stays quiet
+    fill_walk_region(longint'(Warmup + Window) * 64 / 256 + 2048);
+    make_pool(256);
+    prefill();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    replace_dimms(victim, 0);
+    check_values = 0;
+    poll_gap     = 256;
+    saturate(40);
+
+    foreach (shares[s]) begin
+      env.fw.write(SF_REG_IRQ_STATUS, '1);
+      begin_rebuild(victim, shares[s]);
+      wait_join();
+      env.wait_cycles(Warmup);
+      env.fw.read_walk(first);
+      t0 = env.now();
+      env.stats_clear();
+      env.wait_cycles(Window);
+      env.fw.read_walk(last);
+      t1 = env.now();
+      target = real'(shares[s]) / 256.0;
+      for (int g = 0; g < 2; g++) begin
+        rate[g] = real'(walk_index(last[g]) - walk_index(first[g])) / real'(t1 - t0);
+        util[g] = env.utilization(g);
+      end
+      $display("DR-9 SHARE %0d (%0.1f%% of data-bus cycles): walk %0.4f and %0.4f lines per cycle, target %0.4f (SHARE / 256), data-bus use %0.1f%% and %0.1f%%",
+               shares[s], 100.0 * real'(shares[s]) / 128.0, rate[0], rate[1], target, 100.0 * util[0],
+               100.0 * util[1]);
+      for (int g = 0; g < 2; g++) begin
+        if (rate[g] < 0.95 * target || rate[g] > 1.05 * target) begin
+          sf_tb_report::error($sformatf("SHARE %0d: group %0d walks %0.4f lines per cycle, more than 5%% from %0.4f",
+                                        shares[s], g, rate[g], target));
+        end
+      end
+      if (util[0] < 0.8 || util[1] < 0.8)
+        sf_tb_report::error($sformatf("SHARE %0d: host traffic did not saturate the data bus", shares[s]));
+
+      // Killing the rebuilding channel stops the walk and sends it back to KILLED
+      stop_background();
+      env.kill_channel(victim);
+      env.ras.rebuild_end();
+      wait_end(20000, $sformatf("SHARE %0d", shares[s]));
+      env.wait_cycles(200);
+      check_end(0, int'(CH_KILLED), 1);
+      replace_dimms(victim, 0);
+    end
+    quiet();
+    report_walk("share");
+  endtask
+endclass
+
+// A host write to a line between its walk read and its walk write wins, and so does one that
+// arrives just after the walk write was decided
+class test_rebuild_host_wins extends sf_rebuild_test_base;
+  longint      span = 512;
+  bit          target[bit [39:0]];
+  bit          raced[bit [39:0]];
+  bit [39:0]   race_line[$];
+  longint      race_due[$];
+  int          races;
+  int          early;
+  int          late;
+  bit          racing;
+
+  function new();
+    super.new("test_rebuild_host_wins");
+    watchdog = 400000;
+  endfunction
+
+  // A RD of a pool line is a walk read, because the hosts only write those lines while the walk runs
+  local function void watch_walk_reads();
+    phy_col_t   col;
+    dram_addr_t addr;
+    bit [39:0]  line;
+    int         ref_chan;
+    int         delay;
+    ref_chan = reference_channel(chan);
+    for (int g = 0; g < 2; g++) begin
+      col = env.phy_vif[ref_chan].col[g];
+      if (col.op != COL_RD) continue;
+      addr      = '0;
+      addr.rank = col.rank;
+      addr.bg   = col.bg;
+      addr.bank = col.bank;
+      addr.col  = col.col;
+      addr.row  = RowWidth'(env.phy[ref_chan].dimm[g].bank_row[col.rank][col.bg][col.bank]);
+      line      = env.map.encode(1'(g), addr);
+      if (!target.exists(line) || raced.exists(line) || $urandom % 3 == 0) continue;
+      raced[line] = 1;
+      delay = int'($urandom % 48);
+      races++;
+      if (delay < 16) early++;
+      else late++;
+      race_line.push_back(line);
+      race_due.push_back(env.now() + delay);
+    end
+  endfunction
+
+  local function void send_races();
+    for (int i = race_line.size() - 1; i >= 0; i--) begin
+      bit [39:0] hot;
+      if (race_due[i] > env.now()) continue;
+      hot = race_line[i];
+      stamped[hot] = stamped_data(hot);
+      void'(env.write_line(int'($urandom % 4), hot, random_id(), stamped[hot]));
+      race_line.delete(i);
+      race_due.delete(i);
+    end
+  endfunction
+
+  task body();
+    int        victim;
+    sf_axi_txn reads[$];
+    int        bad;
+
+    boot();
+    make_walk_pool(192, span);
+    foreach (pool[i]) begin
+      target[pool[i]] = 1;
+      stamped[pool[i]] = stamped_data(pool[i]);
+      while (env.agent[i % 4].pending() > depth) env.wait_cycles(1);
+      void'(env.write_line(i % 4, pool[i], random_id(), stamped[pool[i]]));
+    end
+    env.drain();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    foreach (pool[i]) begin
+      if ($urandom % 2) continue;
+      stamped[pool[i]] = stamped_data(pool[i]);
+      void'(env.write_line(i % 4, pool[i], random_id(), stamped[pool[i]]));
+    end
+    env.drain();
+    replace_dimms(victim, 1);
+
+    check_values = 0;
+    racing = 1;
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (racing && joined && env.sys.rst_n) watch_walk_reads();
+        send_races();
+      end
+    join_none
+    begin_rebuild(victim, 32);
+    wait_join();
+    wait_walk(span, 100000, "host wins");
+    racing = 0;
+    while (race_line.size() != 0) env.wait_cycles(1);
+    env.drain();
+    $display("host writes racing walk steps: %0d in all, %0d within 16 cycles of the walk read, %0d later",
+             races, early, late);
+    if (early < 8) sf_tb_report::error($sformatf("only %0d host writes landed right after a walk read", early));
+
+    // Every line holds the newest host data, on the rebuilt channel too
+    check_pool_stored("after the races");
+    foreach (pool[i]) reads.push_back(env.read_line(i % 4, pool[i], random_id()));
+    env.drain();
+    bad = check_stamped(reads, "host data after a walk race");
+    sf_tb_report::info($sformatf("%0d of %0d pool lines read back with the newest host data", reads.size() - bad,
+                                 reads.size()));
+    report_walk("host wins");
+    stop_background();
+    kill_rebuilding("end of test");
+  endtask
+endclass
+
+// Write-CRC alerts on walk writes. No host writes while the walk runs, so every WR is a walk write.
+class test_rebuild_alert_write extends sf_rebuild_test_base;
+  longint span = 1024;
+
+  function new();
+    super.new("test_rebuild_alert_write");
+    watchdog = 400000;
+  endfunction
+
+  function void configure();
+    random_alert_timing();
+  endfunction
+
+  task body();
+    int        victim;
+    int        aimed;
+    int        landed;
+    int        on_victim;
+    bit        hit;
+    bit [31:0] irq;
+
+    sf_tb_report::info(alert_timing());
+    boot();
+    make_walk_pool(384, span);
+    prefill();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    write_pct = 100;
+    traffic(40);
+    env.drain();
+    replace_dimms(victim, 1);
+    start_watch();
+
+    poll_gap = 24;
+    begin_rebuild(victim, 32);
+    wait_join();
+
+    // Host reads only, so every WR is a walk write; every third error goes to the new DIMM
+    write_pct = 0;
+    set_backpressure(90, 2);
+    traffic_background(2000);
+    aimed  = 0;
+    landed = 0;
+    while (running && walk_index(walk[0]) < span && walk_index(walk[1]) < span && aimed < 24) begin
+      int target_chan;
+      target_chan = (aimed % 3 == 0) ? victim : random_channel(victim);
+      aim(target_chan, int'($urandom % 2), TargetCrc, 400, hit);
+      aimed++;
+      if (hit) begin
+        landed++;
+        if (target_chan == victim) on_victim++;
+      end
+      env.wait_cycles(100 + int'($urandom % 300));
+    end
+    wait_walk(span, 100000, "alert on walk writes");
+    wait_traffic();
+    env.drain();
+    $display("write-CRC errors on walk writes: %0d aimed, %0d landed, %0d of them on the rebuilt channel", aimed,
+             landed, on_victim);
+    if (landed < 4) sf_tb_report::error($sformatf("only %0d write-CRC errors landed on walk writes", landed));
+    env.fw.read(SF_REG_IRQ_STATUS, irq);
+    if (!irq[SF_REG_IRQ_STATUS_ALERT_LSB]) sf_tb_report::error("IRQ_STATUS.ALERT not set after write-CRC alerts");
+
+    check_pool_stored("after the alerts");
+    read_back("after the alerts");
+    report_walk("alert on walk writes");
+    stop_background();
+    kill_rebuilding("end of test");
+  endtask
+endclass
+
+// A second channel lost during the rebuild, by a stuck alert and then by garbage data. The walk
+// stops, the rebuilt channel stays REBUILDING with a frozen watermark, lines below it read
+// correctly and lines at or above it read SLVERR, even after a host rewrites them.
+class test_rebuild_second_kill extends sf_rebuild_test_base;
+  longint span = 4096;
+  int     last_victim = -1;
+
+  function new();
+    super.new("test_rebuild_second_kill");
+    watchdog = 1200000;
+  endfunction
+
+  function void configure();
+    env.fw.retry_limit    = 2 + int'($urandom % 4);
+    env.fw.auto_kill      = 1;
+    env.fw.chan_threshold = 16;
+    random_alert_timing();
+  endfunction
+
+  task phase(bit garbage);
+    int        victim;
+    int        second;
+    bit [31:0] at_fault[2];
+    bit [31:0] frozen[2];
+    bit [31:0] again[2];
+    bit [31:0] state;
+    sf_axi_txn reads[$];
+    sf_axi_txn writes[$];
+    int        below_ok;
+    int        below_lost;
+    int        above_ue;
+    int        group;
+    string     how;
+
+    how = garbage ? "garbage data" : "a stuck alert";
+    if (last_victim < 0) begin
+      boot();
+      victim = int'($urandom % 5);
+    end else begin
+      // Out of reset the half-rebuilt channel reads HEALTHY, so firmware kills it before ENABLE
+      victim = last_victim;
+      env.fw.ctrl = 0;
+      env.fw.program_core();
+      env.fw.run_init();
+      foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
+      env.kill_channel(victim);
+      env.fw.enable();
+    end
+    last_victim = victim;
+    fill_walk_region(span);
+    make_walk_pool(128, span);
+    if (!env.killed[victim]) kill_channel(victim);
+    write_pct = 60;
+    traffic(40);
+    env.drain();
+    replace_dimms(victim, 1);
+    clear_log_and_irq();
+    start_watch();
+
+    check_values = 0;
+    begin_rebuild(victim, 64);
+    wait_join();
+    set_backpressure(90, 1);
+    write_pct = 40;
+    traffic_background(1000000);
+    wait_walk(span / 2, 100000, "second kill");
+
+    // Lines the walk reaches while the second channel returns garbage read UE and get the
+    // poison write, so from here they may read SLVERR
+    second = random_channel(victim);
+    at_fault = walk;
+    watch_kill[second] = 1;
+    sf_tb_report::info($sformatf("channel %0d fails by %s with the walk at %0d and %0d", second, how,
+                                 walk_index(walk[0]), walk_index(walk[1])));
+    if (garbage) begin
+      foreach (pool[i]) begin
+        longint index;
+        index = line_index(pool[i], group);
+        if (index >= walk_index(at_fault[group])) env.sb.allow_loss(pool[i], env.now());
+      end
+      env.dead_channel(second, 1);
+    end else begin
+      env.ras.killed[second] = 1;
+      env.phy[second].stuck_alert = 1;
+    end
+    wait_kill(second, 40000);
+    wait_end(40000, "second kill");
+    stop_background();
+    stop_traffic = 1;
+    wait_traffic();
+    stop_traffic = 0;
+    env.drain(100000);
+
+    // Frozen watermark and the end of the rebuild
+    env.fw.read_walk(frozen);
+    env.wait_cycles(2000);
+    env.fw.read_walk(again);
+    if (again != frozen) sf_tb_report::error($sformatf("watermark moved after the walk stopped: %08h %08h to %08h %08h",
+                                                        frozen[0], frozen[1], again[0], again[1]));
+    walk = frozen;
+    env.ras.walk_frozen(frozen, env.now());
+    check_end(0, int'(CH_REBUILDING), !garbage);
+    env.fw.read(SF_REG_CHAN_STATE, state);
+    if (state[2 * second +: 2] != 2'(CH_KILLED))
+      sf_tb_report::error($sformatf("channel %0d reads state %0d after its kill", second, state[2 * second +: 2]));
+
+    // The rebuilt channel's old content is no longer compared above the watermark
+    env.killed[victim] = 1;
+    foreach (pool[i]) begin
+      reads.push_back(env.read_line(i % 4, pool[i], random_id()));
+      while (env.agent[i % 4].pending() > depth) env.wait_cycles(1);
+    end
+    env.drain();
+    below_ok   = 0;
+    below_lost = 0;
+    above_ue   = 0;
+    foreach (reads[i]) begin
+      longint index;
+      index = line_index(reads[i].line, group);
+      if (index < walk_index(frozen[group])) begin
+        if (reads[i].resp == 2'b00) below_ok++;
+        else below_lost++;
+        if (reads[i].resp != 2'b00 && index < walk_index(at_fault[group]))
+          sf_tb_report::error($sformatf("line %0h, walked before the second channel failed, returned response %0d",
+                                        reads[i].line, reads[i].resp));
+      end else if (reads[i].resp == 2'b10) begin
+        above_ue++;
+      end else begin
+        sf_tb_report::error($sformatf("line %0h at or above the frozen watermark returned response %0d",
+                                      reads[i].line, reads[i].resp));
+      end
+    end
+
+    // Rewritten lines above the watermark stay UE
+    foreach (pool[i]) begin
+      longint index;
+      index = line_index(pool[i], group);
+      if (index < walk_index(frozen[group])) continue;
+      writes.push_back(env.write_line(i % 4, pool[i], random_id(), env.random_line_data()));
+      if (writes.size() >= 32) break;
+    end
+    env.drain();
+    reads.delete();
+    foreach (writes[i]) reads.push_back(env.read_line(i % 4, writes[i].line, random_id()));
+    env.drain();
+    foreach (reads[i]) begin
+      if (reads[i].resp != 2'b10)
+        sf_tb_report::error($sformatf("line %0h above the frozen watermark, rewritten after the kill, returned response %0d",
+                                      reads[i].line, reads[i].resp));
+    end
+    $display("DR-12 second channel %0d lost by %s during the rebuild of channel %0d: %0d lines below the watermark read correctly (%0d SLVERR after poison), %0d above read SLVERR, %0d rewritten lines above still SLVERR",
+             second, how, victim, below_ok, below_lost, above_ue, reads.size());
+    if (!garbage && below_lost != 0)
+      sf_tb_report::error($sformatf("%0d lines below the frozen watermark did not read correctly", below_lost));
+    report_walk(how);
+
+    // Back to a clean block for the next phase
+    if (garbage) return;
+    env.phy[second].stuck_alert = 0;
+    env.clear_faults();
+    env.reset_pulse(8);
+    env.forget_channel_states();
+    env.ras.rebuild_end();
+    forget_kills();
+    running = 0;
+  endtask
+
+  task body();
+    phase(0);
+    phase(1);
+  endtask
+endclass
+
+// Refresh postponed to its limit while the walk at SHARE 64 and host traffic fill the bus. The
+// owed count is rebuilt from the REFs on the PHY, counted from CTRL.ENABLE.
+class test_rebuild_refresh_limit extends sf_rebuild_test_base;
+  longint enable_time;
+  int     sent[2];
+  int     refsb[2];
+  int     owed_max[2];
+  int     owed_over;
+  bit     counting;
+
+  function new();
+    super.new("test_rebuild_refresh_limit");
+    watchdog = 600000;
+  endfunction
+
+  function void configure();
+    env.dcfg.postpone_max = 2 + int'($urandom % 3);
+    env.dcfg.same_bank    = env.seed % 2;
+  endfunction
+
+  local function void count_refresh();
+    int     ref_chan;
+    longint refi;
+    longint elapsed;
+    int     owed;
+    ref_chan = reference_channel(-1);
+    refi     = longint'(env.tm.to_regs().refi);
+    elapsed  = env.now() - enable_time;
+    for (int g = 0; g < 2; g++) begin
+      phy_row_t row;
+      row = env.phy_vif[ref_chan].row[g];
+      if (row.op == ROW_REFAB) sent[g]++;
+      if (row.op == ROW_REFSB && ++refsb[g] == (1 << bank_bits())) begin
+        refsb[g] = 0;
+        sent[g]++;
+      end
+
+      // Skip the cycles next to an interval boundary, where the APB write's timing blurs the count
+      if (elapsed % refi < 8 || elapsed % refi > refi - 8) continue;
+      owed = int'(elapsed / refi) - sent[g];
+      if (owed > owed_max[g]) owed_max[g] = owed;
+      if (owed > env.dcfg.postpone_max + (env.dcfg.same_bank ? 1 : 0)) owed_over++;
+    end
+  endfunction
+
+  task body();
+    int victim;
+
+    env.fw.boot();
+    enable_time = env.now();
+    foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
+    counting = 1;
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (counting && env.sys.rst_n) count_refresh();
+      end
+    join_none
+    make_pool(256);
+    prefill();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    replace_dimms(victim, 0);
+    check_values = 0;
+    saturate(40);
+    begin_rebuild(victim, 64);
+    wait_join();
+    env.stats_clear();
+    env.wait_cycles(16 * int'(env.tm.to_regs().refi));
+    $display("refresh under a SHARE 64 rebuild (%s refresh, POSTPONE_MAX %0d): %0d and %0d refreshes, most owed %0d and %0d, data-bus use %0.1f%% and %0.1f%%, walk at %0d and %0d",
+             env.dcfg.same_bank ? "same-bank" : "all-bank", env.dcfg.postpone_max, sent[0], sent[1], owed_max[0],
+             owed_max[1], 100.0 * env.utilization(0), 100.0 * env.utilization(1), walk_index(walk[0]),
+             walk_index(walk[1]));
+    if (owed_max[0] < env.dcfg.postpone_max - 1 || owed_max[1] < env.dcfg.postpone_max - 1)
+      sf_tb_report::error("refresh was never postponed near its limit, so the corner was not reached");
+    if (owed_over != 0)
+      sf_tb_report::error($sformatf("%0d samples with more refreshes owed than POSTPONE_MAX", owed_over));
+    counting = 0;
+    quiet();
+    stop_background();
+    kill_rebuilding("refresh limit");
+  endtask
+endclass
+
+// A line that reads UE during the walk while the new DIMM holds the line's data from before the
+// kill. The walk writes it back as poison, so it never reads OKAY until a host writes it.
+class test_rebuild_stale_ue extends sf_rebuild_test_base;
+  longint span = 1024;
+
+  function new();
+    super.new("test_rebuild_stale_ue");
+    watchdog = 400000;
+  endfunction
+
+  task body();
+    int          victim;
+    bit [39:0]   damaged[$];
+    bit [639:0]  stale_burst[$];
+    int          damaged_chan[$];
+    sf_axi_txn   reads[$];
+    sf_axi_txn   writes[$];
+    bit [639:0]  seen[5];
+    bit          line_group;
+    dram_addr_t  addr;
+    int          okay;
+    int          slverr;
+    int          walk_ue;
+    bit [31:0]   info;
+    bit [31:0]   address;
+
+    boot();
+    make_walk_pool(128, span);
+    prefill();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+
+    // Rewrite every pool line, so the old DIMM holds older but well-keyed data of each
+    foreach (pool[i]) begin
+      while (env.agent[i % 4].pending() > depth) env.wait_cycles(1);
+      void'(env.write_line(i % 4, pool[i], random_id(), env.random_line_data()));
+    end
+    env.drain();
+
+    // One more channel loses its burst of a few lines, so those read UE with the new DIMM erased
+    for (int i = 0; i < 16; i++) begin
+      int other;
+      other = random_channel(victim);
+      env.map.decode(pool[i], line_group, addr);
+      env.phy[other].dimm[line_group].poke(32'(addr), random_burst());
+      env.sb.make_ue(pool[i]);
+      damaged.push_back(pool[i]);
+      damaged_chan.push_back(other);
+      stale_burst.push_back(env.phy[victim].dimm[line_group].peek(32'(addr)));
+    end
+    replace_dimms(victim, 1);
+    clear_log_and_irq();
+
+    check_values = 0;
+    begin_rebuild(victim, 32);
+    wait_join();
+    set_backpressure(90, 2);
+    pool = pool[16:$];
+    write_pct = 30;
+    traffic_background(400);
+    wait_walk(span, 100000, "stale UE");
+    wait_traffic();
+    env.drain();
+
+    // The walk's first UE lines fill the log, each with SOURCE 3 and a line the walk has passed
+    walk_ue = 0;
+    for (int i = 0; i < ErrorLogDepth; i++) begin
+      env.fw.read(SF_REG_LOG_INFO, info);
+      if (!info[31]) break;
+      env.fw.read(SF_REG_LOG_ADDR, address);
+      if (info[10:8] == 3'(ERR_UE) && info[13:12] == 2'd3) begin
+        walk_ue++;
+        if (walk_index(32'(walk_pos(dram_addr_t'(address)))) >= walk_index(walk[info[0]]))
+          sf_tb_report::error($sformatf("walk UE entry for group %0d line %08h, which the watermark has not passed",
+                                        info[0], address));
+      end
+      env.fw.write(SF_REG_LOG_POP, 1);
+    end
+    if (walk_ue == 0) sf_tb_report::error("no UE entry with SOURCE 3 (rebuild) in the log after the walk");
+
+    // The damaged lines are below the watermark now, so reads use the rebuilt channel
+    foreach (damaged[i]) reads.push_back(env.read_line(i % 4, damaged[i], random_id()));
+    env.drain();
+    okay = 0;
+    foreach (reads[i]) if (reads[i].resp == 2'b00) okay++;
+    slverr = reads.size() - okay;
+    if (okay != 0) sf_tb_report::error($sformatf("%0d UE lines returned OKAY after the walk passed them", okay));
+    foreach (damaged[i]) begin
+      env.map.decode(damaged[i], line_group, addr);
+      stored(int'(line_group), addr, seen);
+      if (seen[victim] == stale_burst[i])
+        sf_tb_report::error($sformatf("line %0h: the rebuilt channel still holds the stale burst after the walk",
+                                      damaged[i]));
+      if ((seen[0] ^ seen[1] ^ seen[2] ^ seen[3]) != seen[4])
+        sf_tb_report::error($sformatf("line %0h: the poison write-back is not a whole stripe", damaged[i]));
+    end
+
+    // A host write makes them good again
+    foreach (damaged[i]) writes.push_back(env.write_line(i % 4, damaged[i], random_id(), env.random_line_data()));
+    env.drain();
+    reads.delete();
+    foreach (damaged[i]) reads.push_back(env.read_line(i % 4, damaged[i], random_id()));
+    env.drain();
+    okay = 0;
+    foreach (reads[i]) if (reads[i].resp == 2'b00) okay++;
+    $display("stale UE lines: %0d damaged with the new DIMM holding their old data, %0d read SLVERR after the walk, %0d OKAY after a host rewrite, %0d walk UE entries logged",
+             damaged.size(), slverr, okay, walk_ue);
+    if (okay != damaged.size()) sf_tb_report::error("rewritten lines did not read back OKAY");
+    report_walk("stale UE");
+    stop_background();
+    kill_rebuilding("end of test");
+  endtask
+endclass
+
+// Rebuild under closed and then adaptive page policy with the cross-channel bank check on the
+// rebuilt channel from its join
+class test_rebuild_page_policy extends sf_rebuild_test_base;
+  function new();
+    super.new("test_rebuild_page_policy");
+    watchdog = 600000;
+  endfunction
+
+  function void configure();
+    env.fw.page_policy = 1;
+  endfunction
+
+  task body();
+    int    victim;
+    string names[3] = '{"open", "closed", "adaptive"};
+    int    policies[2] = '{1, 2};
+
+    boot();
+    make_pool(256);
+    prefill();
+    victim = int'($urandom % 5);
+    foreach (policies[p]) begin
+      if (p != 0) begin
+        env.fw.wait_idle();
+        env.fw.write(SF_REG_SCHED_CTRL, sf_firmware::field(env.fw.age_cap, SF_REG_SCHED_CTRL_AGE_CAP_LSB) |
+                                        sf_firmware::field(policies[p], SF_REG_SCHED_CTRL_PAGE_POLICY_LSB));
+      end
+      kill_channel(victim);
+      replace_dimms(victim, p == 0);
+      check_values = 0;
+      env.ap_clear();
+      saturate(40);
+      begin_rebuild(victim, 48);
+      wait_join();
+      wait_walk(1536, 100000, names[policies[p]]);
+      quiet();
+      stop_background();
+      $display("%s page rebuild of channel %0d: walk at %0d and %0d, %0d of %0d column commands with auto-precharge, %0d bank-state mismatches, %0d DIMM violations",
+               names[policies[p]], victim, walk_index(walk[0]), walk_index(walk[1]), env.col_ap, env.col_cas,
+               env.bank_check.mismatches, env.counted_violations());
+      if (policies[p] == 1 && env.col_ap != env.col_cas)
+        sf_tb_report::error("column command without auto-precharge under the closed page policy");
+      check_pool_stored(names[policies[p]]);
+      kill_rebuilding(names[policies[p]]);
+    end
+    report_walk("page policy");
+  endtask
+endclass
+
+// CTRL.ENABLE cleared before the join and during the walk pauses the rebuild, and a reset in
+// mid-walk loses it, after which firmware kills the channel again and starts over
+class test_rebuild_reset_mid extends sf_rebuild_test_base;
+  longint span = 1024;
+
+  function new();
+    super.new("test_rebuild_reset_mid");
+    watchdog = 600000;
+  endfunction
+
+  // The ports stop accepting once the write has landed, so the readiness check starts a few cycles later
+  task pause(int cycles);
+    env.fw.ctrl = 0;
+    env.fw.write(SF_REG_CTRL, 0);
+    env.wait_cycles(4);
+    env.enabled = 0;
+    env.wait_cycles(cycles);
+  endtask
+
+  task body();
+    int        victim;
+    bit [31:0] state;
+    bit [31:0] status;
+    bit [31:0] pos[2];
+    bit [31:0] later[2];
+
+    boot();
+    make_walk_pool(192, span);
+    prefill();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    write_pct = 60;
+    traffic(40);
+    env.drain();
+    replace_dimms(victim, 1);
+
+    // ENABLE cleared while the list plays: the list ends, the join waits for ENABLE
+    begin_rebuild(victim, 48);
+    pause(0);
+    env.fw.poll(SF_REG_STATUS, sf_firmware::field(1, SF_REG_STATUS_INIT_DONE_LSB),
+                sf_firmware::field(1, SF_REG_STATUS_INIT_DONE_LSB), 5000, "rebuild init list with ENABLE clear");
+    env.wait_cycles(1000);
+    env.fw.read(SF_REG_CHAN_STATE, state);
+    env.fw.read(SF_REG_STATUS, status);
+    if (joined || state[2 * victim +: 2] != 2'(CH_ISOLATED) || !status[SF_REG_STATUS_REBUILD_BUSY_LSB])
+      sf_tb_report::error($sformatf("with ENABLE clear after the list: joined %0d, CHAN_STATE %03h, STATUS %02h", joined,
+                                    state, status));
+    env.fw.enable();
+    wait_join();
+
+    // ENABLE cleared in mid-walk: the watermark holds, then moves on from where it stood
+    set_backpressure(90, 2);
+    write_pct = 40;
+    traffic(60);
+    wait_walk(span / 4, 100000, "walk before the pause");
+    env.drain();
+    pause(200);
+    env.fw.read_walk(pos);
+    env.wait_cycles(1500);
+    env.fw.read_walk(later);
+    env.fw.read(SF_REG_STATUS, status);
+    $display("walk paused by ENABLE: %08h %08h, 1500 cycles later %08h %08h, STATUS %02h", pos[0], pos[1], later[0],
+             later[1], status);
+    if (later != pos) sf_tb_report::error("the walk moved while CTRL.ENABLE was clear");
+    if (!status[SF_REG_STATUS_REBUILD_BUSY_LSB]) sf_tb_report::error("REBUILD_BUSY cleared by clearing ENABLE");
+    env.fw.enable();
+    wait_walk(span / 2, 100000, "walk after the pause");
+
+    // Reset in mid-walk with traffic running
+    traffic_background(100000);
+    env.wait_cycles(300 + int'($urandom % 300));
+    stop_background();
+    stop_traffic = 1;
+    env.reset_assert();
+    running = 0;
+    env.forget_channel_states();
+    env.ras.rebuild_end();
+    wait_traffic();
+    stop_traffic = 0;
+    env.wait_cycles(16);
+    env.reset_release();
+
+    env.fw.read(SF_REG_STATUS, status);
+    env.fw.read(SF_REG_CHAN_STATE, state);
+    env.fw.read_walk(pos);
+    if (status[SF_REG_STATUS_REBUILD_BUSY_LSB] || status[SF_REG_STATUS_REBUILD_DONE_LSB] || state != 0 ||
+        pos[0] != 0 || pos[1] != 0)
+      sf_tb_report::error($sformatf("after reset: STATUS %02h, CHAN_STATE %03h, WALK_POS %08h %08h", status, state,
+                                    pos[0], pos[1]));
+
+    // The channel holds stale data above the old watermark, so firmware kills it before ENABLE
+    env.fw.ctrl = 0;
+    env.fw.program_core();
+    env.fw.run_init();
+    foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
+    env.kill_channel(victim);
+    env.fw.enable();
+    prefill();
+    begin_rebuild(victim, 48);
+    wait_join();
+    traffic(60);
+    wait_walk(span, 100000, "rebuild after reset");
+    env.drain();
+    check_pool_stored("rebuild after reset");
+    write_pct = 0;
+    read_back("rebuild after reset");
+    report_walk("reset mid-rebuild");
+    stop_background();
+    kill_rebuilding("end of test");
+  endtask
+endclass
+
+function automatic sf_test_base sf_test_create_rebuild(string name);
+  test_rebuild_saturated     saturated;
+  test_rebuild_full          full;
+  test_rebuild_share         share;
+  test_rebuild_host_wins     host_wins;
+  test_rebuild_alert_write   alert_write;
+  test_rebuild_second_kill   second_kill;
+  test_rebuild_refresh_limit refresh_limit;
+  test_rebuild_stale_ue      stale_ue;
+  test_rebuild_page_policy   page_policy;
+  test_rebuild_reset_mid     reset_mid;
+  case (name)
+    "test_rebuild_saturated":     begin saturated = new(); return saturated; end
+    "test_rebuild_full":          begin full = new(); return full; end
+    "test_rebuild_share":         begin share = new(); return share; end
+    "test_rebuild_host_wins":     begin host_wins = new(); return host_wins; end
+    "test_rebuild_alert_write":   begin alert_write = new(); return alert_write; end
+    "test_rebuild_second_kill":   begin second_kill = new(); return second_kill; end
+    "test_rebuild_refresh_limit": begin refresh_limit = new(); return refresh_limit; end
+    "test_rebuild_stale_ue":      begin stale_ue = new(); return stale_ue; end
+    "test_rebuild_page_policy":   begin page_policy = new(); return page_policy; end
+    "test_rebuild_reset_mid":     begin reset_mid = new(); return reset_mid; end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,1100 @@
+// Read retirement, replay and power-state alert tests
+
+// An error armed for the next command on one channel and subchannel that matches
+class sf_retire_aim;
+  localparam int CaParity = 1;
+  localparam int WriteCrc = 2;
+
+  int         kind;
+  bit         is_row;
+  row_op_e    row_op;
+  col_op_e    col_op;
+  bit         match_addr;
+  dram_addr_t addr;
+  bit         match_mr;
+  bit [7:0]   mr_addr;
+  bit         hit;
+  longint     hit_cycle;
+
+  static function sf_retire_aim row(int kind, row_op_e op);
+    sf_retire_aim aim = new();
+    aim.kind   = kind;
+    aim.is_row = 1;
+    aim.row_op = op;
+    return aim;
+  endfunction
+
+  static function sf_retire_aim col(int kind, col_op_e op);
+    sf_retire_aim aim = new();
+    aim.kind   = kind;
+    aim.col_op = op;
+    return aim;
+  endfunction
+
+  // Column command to one line (rank, bank group, bank and column; the row is not on the slot)
+  static function sf_retire_aim line(int kind, col_op_e op, dram_addr_t addr);
+    sf_retire_aim aim = col(kind, op);
+    aim.match_addr = 1;
+    aim.addr       = addr;
+    return aim;
+  endfunction
+
+  static function sf_retire_aim mode_register(int kind, col_op_e op, bit [7:0] mr_addr);
+    sf_retire_aim aim = col(kind, op);
+    aim.match_mr = 1;
+    aim.mr_addr  = mr_addr;
+    return aim;
+  endfunction
+
+  function bit fits(phy_row_t row, phy_col_t col);
+    if (is_row) return row.op == row_op;
+    if (col.op != col_op) return 0;
+    if (match_addr && (col.rank != addr.rank || col.bg != addr.bg || col.bank != addr.bank || col.col != addr.col))
+      return 0;
+    if (match_mr && col.mr_addr != mr_addr) return 0;
+    return 1;
+  endfunction
+endclass
+
+virtual class sf_retire_test_base extends sf_alert_test_base;
+  sf_replay_check replay;
+  sf_retire_aim   aims[5][2];
+  bit             observing;
+
+  // Column commands of the reference channel per {group, rank, bg, bank, col}
+  longint         rd_seen[bit [14:0]][$];
+  longint         wr_seen[bit [14:0]][$];
+  int             power_ops[5][16];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  static function bit [14:0] slot_key(bit group, dram_addr_t addr);
+    return {group, addr.rank, addr.bg, addr.bank, addr.col};
+  endfunction
+
+  // Every PHY model and the scoreboard feed the replay check from here on
+  function void attach_replay();
+    replay = new(env.code);
+    replay.alert_window       = env.fw.alert_window;
+    replay.ca_window          = env.fw.ca_window;
+    replay.wrdata_lat         = env.dcfg.wrdata_lat;
+    replay.banks              = env.dcfg.banks();
+    replay.check_refresh_sets = env.dcfg.same_bank;
+    replay.enabled            = 1;
+    for (int c = 0; c < 5; c++) env.phy[c].observer = replay;
+    env.sb.replay = replay;
+  endfunction
+
+  // Firmware kill, with the channel's alert masked for the replay check from now on
+  task retire_kill(int chan);
+    if (replay != null) replay.mask(chan, env.phy[chan].cycle);
+    env.kill_channel(chan);
+  endtask
+
+  local function int first_in_service();
+    for (int c = 0; c < 5; c++) if (env.in_service[c]) return c;
+    return 0;
+  endfunction
+
+  // Just after the rising edge this cycle's commands are on the PHY and the models have not
+  // taken them yet, so an error injected here lands on this command
+  local function void observe();
+    int       ref_chan;
+    phy_row_t row;
+    phy_col_t col;
+    ref_chan = first_in_service();
+    for (int g = 0; g < 2; g++) begin
+      col = env.phy_vif[ref_chan].col[g];
+      if (col.op == COL_RD || col.op == COL_WR) begin
+        dram_addr_t addr;
+        addr      = '0;
+        addr.rank = col.rank;
+        addr.bg   = col.bg;
+        addr.bank = col.bank;
+        addr.col  = col.col;
+        if (col.op == COL_RD) rd_seen[slot_key(g[0], addr)].push_back(env.now());
+        else wr_seen[slot_key(g[0], addr)].push_back(env.now());
+      end
+    end
+    for (int c = 0; c < 5; c++) begin
+      for (int g = 0; g < 2; g++) begin
+        row = env.phy_vif[c].row[g];
+        col = env.phy_vif[c].col[g];
+        if (row.op inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}) power_ops[c][int'(row.op)]++;
+        if (aims[c][g] == null || !aims[c][g].fits(row, col)) continue;
+        if (aims[c][g].kind == sf_retire_aim::WriteCrc) env.phy[c].dimm[g].inject_write_crc();
+        else env.phy[c].dimm[g].inject_ca_parity();
+        aims[c][g].hit       = 1;
+        aims[c][g].hit_cycle = env.now();
+        aims[c][g]           = null;
+      end
+    end
+  endfunction
+
+  task start_observer();
+    if (observing) return;
+    observing = 1;
+    start_watch();
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (env.sys.rst_n) observe();
+      end
+    join_none
+  endtask
+
+  // Arms the error and waits up to limit cycles for its command; the aim is dropped after
+  task aim_at(int chan, int group, sf_retire_aim aim, int limit, output bit hit);
+    aims[chan][group] = aim;
+    for (int i = 0; i < limit && !aim.hit; i++) env.wait_cycles(1);
+    if (aims[chan][group] == aim) aims[chan][group] = null;
+    hit = aim.hit;
+  endtask
+
+  // First RD or WR of a line on the reference channel at or after a cycle, or -1
+  function longint seen_after(bit write, bit group, dram_addr_t addr, longint from);
+    bit [14:0] key;
+    longint    cycles[$];
+    key = slot_key(group, addr);
+    if (write && wr_seen.exists(key)) cycles = wr_seen[key];
+    if (!write && rd_seen.exists(key)) cycles = rd_seen[key];
+    foreach (cycles[i]) if (cycles[i] >= from) return cycles[i];
+    return -1;
+  endfunction
+
+  // A line of the group whose bank group differs from avoid_bg (or any when avoid_bg < 0)
+  function bit [39:0] line_in(bit group, int avoid_bg, output dram_addr_t addr);
+    bit [39:0] line;
+    bit        line_group;
+    do begin
+      line = env.map.random_line();
+      env.map.decode(line, line_group, addr);
+    end while (line_group != group || (avoid_bg >= 0 && int'(addr.bg) == avoid_bg));
+    return line;
+  endfunction
+
+  // Idle groups and every command retired, then the replay analysis
+  task check_replay();
+    int errors;
+    bit [4:0] skip;
+    env.drain();
+    env.fw.wait_idle();
+    env.wait_cycles(env.fw.alert_window + env.fw.rd_lat_max + 64);
+    skip = '0;
+    for (int c = 0; c < 5; c++) skip[c] = env.killed[c];
+    errors = replay.analyze(skip);
+    if (errors != 0) sf_tb_report::error($sformatf("replay check found %0d errors", errors));
+  endtask
+
+  task check_no_orphans(string what);
+    bit [31:0] count;
+    bit [31:0] status;
+    env.fw.read(SF_REG_ORPHAN, count);
+    env.fw.read(SF_REG_IRQ_STATUS, status);
+    sf_tb_report::info($sformatf("%s: ORPHAN %0d, IRQ_STATUS %03h", what, count, status));
+    if (count != 0 || status[SF_REG_IRQ_STATUS_ORPHAN_LSB])
+      sf_tb_report::error($sformatf("%s: %0d orphan bursts reported", what, count));
+  endtask
+endclass
+
+class test_read_latency extends sf_retire_test_base;
+  localparam int Reads     = 32;
+  localparam int Budget    = 28;
+
+  function new();
+    super.new("test_read_latency");
+    watchdog = 300000;
+  endfunction
+
+  function void configure();
+    for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 10;
+  endfunction
+
+  // AR to first R and RD to first R of reads sent one at a time
+  task measure(string mode, output int median, output int rd_to_r_max);
+    sf_axi_txn read;
+    int        total[$];
+    int        to_rd[$];
+    int        from_rd[$];
+    longint    rd_cycle;
+    real       sum;
+    sum         = 0.0;
+    rd_to_r_max = 0;
+    for (int i = 0; i < Reads; i++) begin
+      read = env.read_line(i % 4, pool[i % pool.size()], 8'(i));
+      env.wait_done(read, 5000);
+      rd_cycle = seen_after(0, read.group, read.dram, read.accept_time);
+      total.push_back(int'(read.first_r_time - read.accept_time));
+      sum += real'(read.first_r_time - read.accept_time);
+      if (rd_cycle >= 0) begin
+        to_rd.push_back(int'(rd_cycle - read.accept_time));
+        from_rd.push_back(int'(read.first_r_time - rd_cycle));
+        if (int'(read.first_r_time - rd_cycle) > rd_to_r_max) rd_to_r_max = int'(read.first_r_time - rd_cycle);
+      end
+      env.wait_cycles(16);
+    end
+    total.sort();
+    to_rd.sort();
+    from_rd.sort();
+    median = total[Reads / 2];
+    $display("%s: AR to first R median %0d cycles (mean %0.1f, min %0d, max %0d, budget about %0d); AR to RD median %0d, RD to first R median %0d (max %0d)",
+             mode, median, sum / real'(Reads), total[0], total[Reads - 1], Budget,
+             to_rd.size() ? to_rd[to_rd.size() / 2] : -1, from_rd.size() ? from_rd[from_rd.size() / 2] : -1,
+             rd_to_r_max);
+    if (from_rd.size() != Reads) sf_tb_report::error($sformatf("%s: %0d of %0d RDs not seen on the PHY", mode,
+                                                               Reads - from_rd.size(), Reads));
+  endtask
+
+  task body();
+    int healthy;
+    int degraded;
+    int healthy_rd;
+    int degraded_rd;
+    int expected_rd;
+    int chan;
+
+    env.fw.boot();
+    start_observer();
+    make_pool(Reads);
+    prefill();
+    env.fw.wait_idle();
+
+    // RD at t, stripe out of alignment at t + max(ca_window, rd_lat) + 2, five decode and RAIM
+    // stages, four more to the first R beat
+    expected_rd = ((env.fw.ca_window > 10) ? env.fw.ca_window : 10) + 2 + 5 + 4;
+    sf_tb_report::info($sformatf("rd_lat 10, CA_WINDOW %0d, ALERT_WINDOW %0d, RD_LAT_MAX %0d, RD to first R per the latency table %0d",
+                                 env.fw.ca_window, env.fw.alert_window, env.fw.rd_lat_max, expected_rd));
+    measure("healthy", healthy, healthy_rd);
+
+    chan = int'($urandom % 5);
+    retire_kill(chan);
+    env.wait_cycles(64);
+    measure($sformatf("channel %0d killed", chan), degraded, degraded_rd);
+
+    $display("read latency: healthy %0d, degraded %0d cycles, %0d more (at most 2)", healthy, degraded,
+             degraded - healthy);
+    if (degraded > healthy + 2)
+      sf_tb_report::error($sformatf("degraded read latency %0d cycles against %0d healthy", degraded, healthy));
+    if (healthy_rd > expected_rd || degraded_rd > expected_rd)
+      sf_tb_report::error($sformatf("RD to first R takes up to %0d (healthy) and %0d (degraded) cycles, the latency table gives %0d",
+                                    healthy_rd, degraded_rd, expected_rd));
+  endtask
+endclass
+
+class test_rw1_older_read extends sf_retire_test_base;
+  localparam int Attempts = 16;
+
+  function new();
+    super.new("test_rw1_older_read");
+    watchdog = 600000;
+  endfunction
+
+  // Small drain watermarks, so a burst of writes takes the group over while the read waits,
+  // and the latest write-CRC alert
+  function void configure();
+    env.fw.wm_high   = 6;
+    env.fw.wm_low    = 1;
+    env.fw.min_batch = 4;
+    for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 8 + int'($urandom % 9);
+    random_alert_timing();
+    env.dcfg.crc_alert_delay = env.fw.alert_window - env.dcfg.wrdata_lat - 1;
+    if (env.dcfg.crc_alert_delay > 12) env.dcfg.crc_alert_delay = 12;
+  endfunction
+
+  // One attempt: fillers, the read of the line, then the write of the line with its CRC failing
+  task attempt(int index, int dead, output bit reached, output bit new_data);
+    sf_axi_txn    fillers[$];
+    sf_axi_txn    read;
+    sf_axi_txn    write;
+    sf_retire_aim aim;
+    dram_addr_t   addr;
+    dram_addr_t   other;
+    bit [39:0]    line;
+    bit [2047:0]  old_data;
+    bit [2047:0]  new_value;
+    bit           group;
+    bit           hit;
+    int           chan;
+    int           fill;
+    longint       t_wr;
+    longint       t_rd;
+
+    group = index[0];
+    line  = line_in(group, -1, addr);
+    old_data = stamped_data(line);
+    write = env.write_line(0, line, 8'h10, old_data);
+    env.wait_done(write, 20000);
+    env.fw.wait_idle();
+
+    do chan = int'($urandom % 5); while (chan == dead);
+    aim = sf_retire_aim::line(sf_retire_aim::WriteCrc, COL_WR, addr);
+    aims[chan][group] = aim;
+
+    fill = 6 + index % 7;
+    for (int i = 0; i < fill; i++)
+      fillers.push_back(env.write_line(1 + i % 3, line_in(group, int'(addr.bg), other), 8'(i), env.random_line_data()));
+    env.wait_cycles(index % 5);
+    read = env.read_line(0, line, 8'h20);
+    env.wait_cycles(1 + index % 3);
+    new_value = stamped_data(line);
+    write = env.write_line(3, line, 8'h21, new_value);
+    env.drain(50000);
+    env.wait_cycles(env.fw.alert_window + 8);
+    if (aims[chan][group] == aim) aims[chan][group] = null;
+
+    t_wr    = seen_after(1, group, addr, read.accept_time);
+    t_rd    = seen_after(0, group, addr, read.accept_time);
+    reached = aim.hit && t_wr >= 0 && t_rd > t_wr && t_rd - t_wr < env.fw.alert_window && read.accept_time < write.b_time;
+    new_data = (read.rline == new_value);
+    sf_tb_report::info($sformatf("attempt %0d: %0d fillers, CRC on channel %0d %s, WR in %0d, RD in %0d, read %s with %s data",
+                                 index, fill, chan, aim.hit ? "hit" : "missed", t_wr, t_rd,
+                                 read.resp == 2'b00 ? "OKAY" : "SLVERR",
+                                 read.rline == new_value ? "new" : read.rline == old_data ? "old" : "other"));
+    if (read.resp != 2'b00)
+      sf_tb_report::error($sformatf("attempt %0d: older read of a correctable line returned SLVERR", index));
+    else if (read.rline != new_value && read.rline != old_data)
+      sf_tb_report::error($sformatf("attempt %0d: older read returned neither the old nor the new line", index));
+  endtask
+
+  task body();
+    int  reached[2];
+    int  fresh[2];
+    bit  hit;
+    bit  got_new;
+    int  dead;
+
+    env.fw.boot();
+    attach_replay();
+    start_observer();
+    set_backpressure(100, 0);
+
+    dead = -1;
+    for (int phase = 0; phase < 2; phase++) begin
+      reached[phase] = 0;
+      fresh[phase]   = 0;
+      if (phase == 1) begin
+        dead = int'($urandom % 5);
+        retire_kill(dead);
+        env.wait_cycles(64);
+        sf_tb_report::info($sformatf("channel %0d killed by firmware", dead));
+      end
+      for (int i = 0; i < Attempts; i++) begin
+        attempt(i, dead, hit, got_new);
+        if (hit) reached[phase]++;
+        if (got_new) fresh[phase]++;
+      end
+    end
+
+    $display("RW-1: older read issued after its line's failing write in %0d of %0d attempts healthy and %0d of %0d with a killed channel",
+             reached[0], Attempts, reached[1], Attempts);
+    if (reached[0] == 0 || reached[1] == 0)
+      sf_tb_report::error("the older read never issued after the failing write of its line, so the case was not reached");
+    check_replay();
+  endtask
+endclass
+
+class test_rw2_held_read extends sf_retire_test_base;
+  localparam int Attempts = 20;
+
+  function new();
+    super.new("test_rw2_held_read");
+    watchdog = 600000;
+  endfunction
+
+  // Open pages for row hits, and the write-CRC alert as late as the window allows
+  function void configure();
+    env.fw.page_policy       = 0;
+    env.dcfg.wrdata_lat      = 19;
+    env.fw.alert_window      = 32;
+    env.fw.ca_window         = 12;
+    for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 8 + int'($urandom % 5);
+    env.dcfg.ca_alert_delay  = 3;
+    env.dcfg.ca_alert_pulse  = 4;
+    env.dcfg.crc_alert_delay = 12;
+    env.dcfg.crc_alert_pulse = 1 + int'($urandom % 12);
+  endfunction
+
+  task body();
+    sf_axi_txn    write;
+    sf_axi_txn    held;
+    sf_axi_txn    later;
+    sf_axi_txn    setup;
+    sf_axi_txn    pair[$];
+    sf_retire_aim aim;
+    dram_addr_t   addr_a;
+    dram_addr_t   addr_b;
+    bit [39:0]    line_a;
+    bit [39:0]    line_b;
+    bit [2047:0]  new_value;
+    bit           group;
+    int           chan;
+    int           reached;
+    int           wait_after;
+    longint       t_w;
+    longint       t_r1;
+    longint       t_r2;
+    longint       start;
+
+    sf_tb_report::info(alert_timing());
+    env.fw.boot();
+    attach_replay();
+    start_observer();
+    set_backpressure(100, 0);
+
+    reached = 0;
+    for (int i = 0; i < Attempts; i++) begin
+      group  = i[0];
+      line_a = line_in(group, -1, addr_a);
+      line_b = line_in(group, int'(addr_a.bg), addr_b);
+      stamped[line_a] = stamped_data(line_a);
+      stamped[line_b] = stamped_data(line_b);
+      setup = env.write_line(0, line_a, 8'h01, stamped[line_a]);
+      void'(env.write_line(1, line_b, 8'h02, stamped[line_b]));
+      env.drain(20000);
+      env.fw.wait_idle();
+
+      // Open both rows
+      void'(env.read_line(0, line_a, 8'h03));
+      void'(env.read_line(1, line_b, 8'h04));
+      env.drain(20000);
+
+      chan = int'($urandom % 5);
+      aim = sf_retire_aim::line(sf_retire_aim::WriteCrc, COL_WR, addr_a);
+      aims[chan][group] = aim;
+      new_value = stamped_data(line_a);
+      start = env.now();
+      write = env.write_line(2, line_a, 8'h05, new_value);
+      while (write.b_time < 0 && env.now() - start < 5000) env.wait_cycles(1);
+      held = env.read_line(0, line_a, 8'h06);
+
+      // The younger read of the other line goes in a few cycles after the write reached the PHY
+      wait_after = i % 10;
+      while (seen_after(1, group, addr_a, start) < 0 && env.now() - start < 5000) env.wait_cycles(1);
+      env.wait_cycles(wait_after);
+      later = env.read_line(1, line_b, 8'h07);
+      env.wait_done(held, 20000);
+      env.wait_done(later, 20000);
+      env.wait_cycles(env.fw.alert_window + 8);
+      if (aims[chan][group] == aim) aims[chan][group] = null;
+      stamped[line_a] = new_value;
+
+      t_w  = seen_after(1, group, addr_a, start);
+      t_r1 = seen_after(0, group, addr_a, t_w);
+      t_r2 = seen_after(0, group, addr_b, t_w);
+      if (aim.hit && t_w >= 0 && t_r1 > t_w && t_r2 > t_r1 && t_r2 + env.fw.ca_window < t_w + env.fw.alert_window)
+        reached++;
+      sf_tb_report::info($sformatf("attempt %0d: CRC on channel %0d %s, WR in %0d, held RD in %0d, later RD in %0d",
+                                   i, chan, aim.hit ? "hit" : "missed", t_w, t_r1, t_r2));
+      pair.delete();
+      pair.push_back(held);
+      pair.push_back(later);
+      void'(check_stamped(pair, $sformatf("attempt %0d", i)));
+    end
+
+    $display("RW-2: write-CRC alert with a held read ahead of a younger read that could have retired in %0d of %0d attempts",
+             reached, Attempts);
+    if (reached == 0) sf_tb_report::error("the held read never issued ahead of a younger read inside the write's window");
+    check_replay();
+  endtask
+endclass
+
+class test_rw3_late_data extends sf_retire_test_base;
+  function new();
+    super.new("test_rw3_late_data");
+    watchdog = 800000;
+  endfunction
+
+  // Read data arrives long after the retry wait of ALERT_WINDOW alone would have ended
+  function void configure();
+    env.dcfg.wrdata_lat      = 3;
+    env.fw.alert_window      = 12;
+    env.fw.ca_window         = 12;
+    env.fw.rd_lat_max        = 40;
+    for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 40;
+    env.dcfg.ca_alert_delay  = 1 + int'($urandom % 12);
+    env.dcfg.ca_alert_pulse  = 2 + int'($urandom % 11);
+    env.dcfg.crc_alert_delay = 1 + int'($urandom % 8);
+    env.dcfg.crc_alert_pulse = 1 + int'($urandom % 12);
+  endfunction
+
+  task body();
+    sf_axi_txn    reads[$];
+    sf_retire_aim aim;
+    bit           hit;
+    int           bad;
+    int           hits[3];
+
+    sf_tb_report::info(alert_timing());
+    env.fw.boot();
+    attach_replay();
+    start_observer();
+    fill_stamped(256);
+    set_backpressure(100, 0);
+    id_count = 256;
+
+    bad = 0;
+    for (int round = 0; round < 12; round++) begin
+      reads.delete();
+      for (int p = 0; p < 4; p++)
+        for (int i = 0; i < 40; i++) reads.push_back(env.read_line(p, pool[$urandom % pool.size()], random_id()));
+      for (int k = 0; k < 3; k++) begin
+        int kind;
+        env.wait_cycles(10 + int'($urandom % 60));
+        kind = int'($urandom % 2);
+        if (kind == 0) aim = sf_retire_aim::col(sf_retire_aim::CaParity, COL_RD);
+        else aim = sf_retire_aim::row(sf_retire_aim::CaParity, ROW_ACT);
+        aim_at(random_channel(), int'($urandom % 2), aim, 400, hit);
+        if (hit) hits[kind]++;
+      end
+      env.drain(50000);
+      bad += check_stamped(reads, $sformatf("round %0d", round));
+    end
+
+    // Writes of the same lines with write-CRC alerts, then a read-back
+    write_pct = 50;
+    traffic_background(1000000);
+    for (int k = 0; k < 12; k++) begin
+      env.wait_cycles(50 + int'($urandom % 150));
+      aim_at(random_channel(), int'($urandom % 2), sf_retire_aim::col(sf_retire_aim::WriteCrc, COL_WR), 2000, hit);
+      if (hit) hits[2]++;
+    end
+    stop_traffic = 1;
+    wait_traffic();
+    stop_traffic = 0;
+    env.drain();
+
+    $display("RW-3: rd_lat %0d with ALERT_WINDOW %0d, CA-parity errors on RD %0d and ACT %0d, write-CRC errors %0d",
+             env.dcfg.rd_lat[0], env.fw.alert_window, hits[0], hits[1], hits[2]);
+    if (hits[0] == 0 || hits[2] == 0) sf_tb_report::error("not every alert kind was raised");
+    if (bad != 0) sf_tb_report::error($sformatf("%0d reads did not return their own line with OKAY", bad));
+    check_no_orphans("after retries with late read data");
+    write_pct = 0;
+    read_back("after retries with late read data");
+    if (env.sb.reads_ue != 0) sf_tb_report::error($sformatf("%0d reads of good lines returned SLVERR", env.sb.reads_ue));
+    check_replay();
+  endtask
+endclass
+
+class test_rw4_long_pulse extends sf_retire_test_base;
+  localparam int Alerts = 6;
+
+  function new();
+    super.new("test_rw4_long_pulse");
+    watchdog = 600000;
+  endfunction
+
+  // The longest legal pulses, CA_WINDOW at its floor for the shortest CA-parity latency, the
+  // smallest RETRY_LIMIT, and a channel bucket that kills at one charge more than the alerts
+  function void configure();
+    env.dcfg.ca_alert_delay  = 2;
+    env.dcfg.ca_alert_pulse  = 12;
+    env.dcfg.crc_alert_delay = 1 + int'($urandom % 12);
+    env.dcfg.crc_alert_pulse = 12;
+    env.fw.ca_window         = 2;
+    env.fw.retry_limit       = 2;
+    env.fw.auto_kill         = 1;
+    env.fw.chan_threshold    = Alerts + 1;
+    env.fw.chan_leak         = 16'hffff;
+  endfunction
+
+  task inject(int chan, int index, output bit hit);
+    sf_retire_aim aim;
+    if (index % 2 == 0) aim = sf_retire_aim::col(sf_retire_aim::CaParity, index % 4 == 0 ? COL_RD : COL_WR);
+    else aim = sf_retire_aim::col(sf_retire_aim::WriteCrc, COL_WR);
+    aim_at(chan, int'($urandom % 2), aim, 3000, hit);
+  endtask
+
+  task body();
+    int        chan;
+    int        injected;
+    bit        hit;
+    int        counts[8];
+    int        alerts[5];
+    int        kills[5];
+    int        lost;
+    bit [4:0]  expect_killed;
+
+    sf_tb_report::info($sformatf("CA_WINDOW %0d, RETRY_LIMIT %0d, channel threshold %0d, %s", env.fw.ca_window,
+                                 env.fw.retry_limit, env.fw.chan_threshold, alert_timing()));
+    env.fw.boot();
+    attach_replay();
+    start_observer();
+    start_watch();
+    make_pool(96);
+    prefill();
+    clear_log_and_irq();
+
+    chan = int'($urandom % 5);
+    set_backpressure(90, 1);
+    write_pct = 50;
+    traffic_background(1000000);
+    injected = 0;
+    for (int i = 0; i < Alerts; i++) begin
+      env.wait_cycles(300 + int'($urandom % 200));
+      inject(chan, i, hit);
+      if (hit) injected++;
+    end
+    env.wait_cycles(400);
+
+    check_chan_states(5'b00000);
+    read_log(counts, alerts, kills, lost);
+    $display("RW-4: %0d alerts of %0d-cycle pulses on channel %0d, %0d alert retries logged, %0d kills, %0d lost",
+             injected, env.dcfg.ca_alert_pulse, chan, alerts[chan], kills[chan], lost);
+    if (injected != Alerts) sf_tb_report::error($sformatf("only %0d of %0d alerts were raised", injected, Alerts));
+    if (lost != 0) sf_tb_report::error("error log overflowed");
+    if (alerts[chan] != injected)
+      sf_tb_report::error($sformatf("%0d alert retries logged for %0d alerts", alerts[chan], injected));
+    foreach (kills[c]) if (kills[c] != 0) sf_tb_report::error($sformatf("channel %0d killed", c));
+
+    // One more alert must take the bucket to its threshold, so each earlier alert charged once
+    watch_kill[chan] = 1;
+    inject(chan, 1, hit);
+    env.wait_cycles(400);
+    stop_traffic = 1;
+    wait_traffic();
+    stop_traffic = 0;
+    env.drain(50000);
+    if (kill_seen[chan] >= 0) replay.mask(chan, env.phy[chan].cycle);
+    read_log(counts, alerts, kills, lost);
+    $display("RW-4: after alert %0d the channel bucket %s", injected + 1,
+             kills[chan] == 1 ? "killed the channel" : "did not kill the channel");
+    expect_killed = '0;
+    expect_killed[chan] = 1'b1;
+    if (kills[chan] != 1)
+      sf_tb_report::error($sformatf("alert %0d did not kill channel %0d through its bucket (threshold %0d)", injected + 1,
+                                    chan, env.fw.chan_threshold));
+    else check_chan_states(expect_killed);
+    check_replay();
+  endtask
+endclass
+
+class test_dr7_power_alerts extends sf_retire_test_base;
+  function new();
+    super.new("test_dr7_power_alerts");
+    watchdog = 900000;
+  endfunction
+
+  function void configure();
+    env.fw.pd_idle = 40;
+    for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 8 + int'($urandom % 17);
+    random_alert_timing();
+  endfunction
+
+  task body();
+    bit        hit;
+    int        hits[16];
+    int        chan;
+    int        group;
+    row_op_e   op;
+    row_op_e   ops[4] = '{ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX};
+
+    sf_tb_report::info(alert_timing());
+    env.fw.boot();
+    attach_replay();
+    start_observer();
+    make_pool(64);
+    prefill();
+
+    for (int round = 0; round < 16; round++) begin
+      op    = ops[round % 4];
+      chan  = int'($urandom % 5);
+      group = int'($urandom % 2);
+      case (op)
+        ROW_PDE: begin
+          // Idle until the power-down timer runs out
+          fork
+            aim_at(chan, group, sf_retire_aim::row(sf_retire_aim::CaParity, ROW_PDE), 3000, hit);
+          join
+        end
+        ROW_PDX: begin
+          fork
+            aim_at(chan, group, sf_retire_aim::row(sf_retire_aim::CaParity, ROW_PDX), 3000, hit);
+            begin
+              env.wait_cycles(20);
+              traffic(8);
+            end
+          join
+        end
+        ROW_SRE: begin
+          fork
+            aim_at(chan, group, sf_retire_aim::row(sf_retire_aim::CaParity, ROW_SRE), 3000, hit);
+            env.fw.write(SF_REG_SCHED_SR, 1);
+          join
+        end
+        default: begin
+          fork
+            aim_at(chan, group, sf_retire_aim::row(sf_retire_aim::CaParity, ROW_SRX), 3000, hit);
+            begin
+              env.wait_cycles(200);
+              env.fw.write(SF_REG_SCHED_SR, 0);
+              traffic(8);
+            end
+          join
+        end
+      endcase
+      if (hit) hits[int'(op)]++;
+      sf_tb_report::info($sformatf("round %0d: CA-parity error aimed at %s on channel %0d%s %s", round, op.name(), chan,
+                                   group ? "B" : "A", hit ? "hit" : "missed"));
+
+      // Requests to a rank in self-refresh wait for SRX, so traffic only outside it
+      if (op != ROW_SRE) begin
+        traffic(20);
+        env.drain(50000);
+      end
+    end
+
+    $display("DR-7: CA-parity errors on PDE %0d, PDX %0d, SRE %0d, SRX %0d; power commands per channel PDE %0d/%0d/%0d/%0d/%0d SRE %0d/%0d/%0d/%0d/%0d",
+             hits[ROW_PDE], hits[ROW_PDX], hits[ROW_SRE], hits[ROW_SRX], power_ops[0][ROW_PDE], power_ops[1][ROW_PDE],
+             power_ops[2][ROW_PDE], power_ops[3][ROW_PDE], power_ops[4][ROW_PDE], power_ops[0][ROW_SRE],
+             power_ops[1][ROW_SRE], power_ops[2][ROW_SRE], power_ops[3][ROW_SRE], power_ops[4][ROW_SRE]);
+    if (hits[ROW_PDE] == 0 || hits[ROW_PDX] == 0 || hits[ROW_SRE] == 0 || hits[ROW_SRX] == 0)
+      sf_tb_report::error("not every power-state command took a CA-parity error");
+    check_chan_states(5'b00000);
+    write_pct = 0;
+    read_back("after power-state alerts");
+    check_replay();
+  endtask
+endclass
+
+class test_player_rewind extends sf_retire_test_base;
+  localparam int ExtraWrites = 12;
+
+  bit [7:0] extra_addr[ExtraWrites];
+  bit [7:0] extra_data[ExtraWrites];
+
+  function new();
+    super.new("test_player_rewind");
+    watchdog = 400000;
+  endfunction
+
+  function void configure();
+    pop_cfg_t pop;
+    env.dcfg.two_ranks = 1;
+    pop = env.dcfg.pop();
+    env.map.set_layout(pop, 0);
+    env.dcfg.ca_alert_delay = 1 + int'($urandom % 12);
+    env.dcfg.ca_alert_pulse = 2 + int'($urandom % 11);
+    for (int i = 0; i < ExtraWrites; i++) begin
+      extra_addr[i] = 8'(32 + i);
+      extra_data[i] = 8'($urandom);
+    end
+  endfunction
+
+  // The firmware's boot list with a run of extra MRWs per rank ahead of its MRR
+  function void long_list(ref bit [63:0] entries[$]);
+    bit [63:0] base[$];
+    timing_cfg_t t;
+    t = env.tm.to_regs();
+    env.fw.init_list(base);
+    entries.delete();
+    foreach (base[i]) begin
+      if (base[i][4:0] == 5'(16 + 3)) begin
+        for (int k = 0; k < ExtraWrites; k++)
+          entries.push_back(sf_firmware::init_entry(16 + 4, int'($clog2(base[i][15:12])), extra_addr[k],
+                                                    extra_data[k], int'(t.mrw) + 1));
+      end
+      entries.push_back(base[i]);
+    end
+  endfunction
+
+  // Plays the list while errors are aimed at MRWs in its middle; returns the errors that hit
+  task play(bit [4:0] channels, output int hit_count);
+    bit [63:0]    entries[$];
+    sf_retire_aim aim;
+    bit           hit;
+    bit [31:0]    status;
+    int           chan;
+    long_list(entries);
+    foreach (entries[i]) begin
+      env.fw.write(SF_REG_INIT_BASE + 8 * i, entries[i][31:0]);
+      env.fw.write(SF_REG_INIT_BASE + 8 * i + 4, entries[i][63:32]);
+    end
+    env.fw.write(SF_REG_INIT_LEN, entries.size());
+    hit_count = 0;
+    fork
+      env.fw.write(SF_REG_CTRL, env.fw.ctrl | sf_firmware::field(1, SF_REG_CTRL_INIT_START_LSB));
+      begin
+        for (int k = 0; k < 3; k++) begin
+          do chan = int'($urandom % 5); while (!channels[chan]);
+          aim = sf_retire_aim::mode_register(sf_retire_aim::CaParity, COL_MRW, extra_addr[3 + 3 * k]);
+          aim_at(chan, int'($urandom % 2), aim, 20000, hit);
+          if (hit) hit_count++;
+        end
+      end
+    join
+    env.fw.poll(SF_REG_STATUS, sf_firmware::field(1, SF_REG_STATUS_INIT_DONE_LSB) |
+                sf_firmware::field(1, SF_REG_STATUS_INIT_BUSY_LSB),
+                sf_firmware::field(1, SF_REG_STATUS_INIT_DONE_LSB), 20000, "init list");
+  endtask
+
+  // Every MRW of the list reached every target channel finally exactly once
+  function int check_entries(bit [4:0] channels, string what);
+    int low;
+    int high;
+    int bad;
+    int total;
+    int executed;
+    bad   = 0;
+    total = 0;
+    for (int c = 0; c < 5; c++) begin
+      if (!channels[c]) continue;
+      for (int g = 0; g < 2; g++) begin
+        for (int r = 0; r < env.map.ranks(); r++) begin
+          for (int k = 0; k < ExtraWrites; k++) begin
+            replay.mr_count(c, g, 0, r, extra_addr[k], extra_data[k], low, high);
+            executed = env.phy[c].dimm[g].mr_received.exists({1'b0, 2'(r), extra_addr[k], extra_data[k]}) ?
+                       env.phy[c].dimm[g].mr_received[{1'b0, 2'(r), extra_addr[k], extra_data[k]}] : 0;
+            total += executed;
+            if (low > 1 || high < 1 || executed < 1) begin
+              bad++;
+              sf_tb_report::error($sformatf("%s: MRW to MR%0d of rank %0d reached channel %0d%s finally %0d to %0d times, %0d in all",
+                                            what, extra_addr[k], r, c, g ? "B" : "A", low, high, executed));
+            end
+          end
+        end
+      end
+    end
+    sf_tb_report::info($sformatf("%s: the DIMMs executed %0d MRWs of the list", what, total));
+    return bad;
+  endfunction
+
+  task body();
+    int        hits;
+    int        bad;
+    bit [31:0] data;
+
+    env.fw.ctrl = 0;
+    env.fw.program_core();
+    attach_replay();
+    start_observer();
+
+    // Boot list on every channel
+    play(5'b11111, hits);
+    $display("player rewind at boot: %0d CA-parity errors on MRWs in the middle of the list", hits);
+    if (hits == 0) sf_tb_report::error("no CA-parity error landed inside the init list");
+    env.wait_cycles(env.fw.alert_window + 16);
+    void'(replay.analyze(5'b00000));
+    bad = check_entries(5'b11111, "boot list");
+    for (int g = 0; g < 2; g++) begin
+      env.fw.read(g ? SF_REG_MRR_G1_LO : SF_REG_MRR_G0_LO, data);
+      for (int c = 0; c < 4; c++)
+        if (data[8 * c +: 8] != env.fw.mr_data[env.fw.mrr_index])
+          sf_tb_report::error($sformatf("MRR result of group %0d channel %0d is %02h", g, c, data[8 * c +: 8]));
+    end
+    env.fw.enable();
+
+    // Traffic afterwards still reads back
+    make_pool(64);
+    prefill();
+    traffic(40);
+    env.drain();
+    if (bad != 0) sf_tb_report::error($sformatf("%0d list entries did not reach their channel exactly once", bad));
+    check_replay();
+  endtask
+endclass
+
+class test_alert_random extends sf_retire_test_base;
+  function new();
+    super.new("test_alert_random");
+    watchdog = 900000;
+  endfunction
+
+  // Low RFM thresholds, so RFMs come often, and a short power-down timer
+  function void configure();
+    for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 8 + int'($urandom % 17);
+    random_alert_timing();
+    env.fw.ca_window = env.dcfg.ca_alert_delay + int'($urandom % 4);
+    if (env.fw.ca_window < 2) env.fw.ca_window = 2;
+    if (env.fw.ca_window > env.fw.alert_window) env.fw.ca_window = env.fw.alert_window;
+    env.dcfg.raa_imt     = 8;
+    env.dcfg.raa_mmt     = 24;
+    env.dcfg.raa_ref_dec = 8;
+    env.fw.pd_idle       = 200;
+  endfunction
+
+  task body();
+    sf_retire_aim aim;
+    int           injections;
+    int           chan;
+    int           group;
+    int           roll;
+    int           missed;
+    int           kinds[8];
+    int           list_hits;
+    bit           hit;
+
+    sf_tb_report::info($sformatf("CA_WINDOW %0d, %s", env.fw.ca_window, alert_timing()));
+    env.fw.ctrl = 0;
+    env.fw.program_core();
+    attach_replay();
+    start_observer();
+
+    // Boot list with a CA-parity error on one of its MRWs
+    fork
+      env.fw.run_init();
+      begin
+        aim_at(int'($urandom % 5), int'($urandom % 2),
+               sf_retire_aim::mode_register(sf_retire_aim::CaParity, COL_MRW, env.fw.mr_addr[1]), 20000, hit);
+        list_hits = int'(hit);
+      end
+    join
+    env.fw.enable();
+
+    make_pool(160);
+    prefill();
+    set_backpressure(80, 1);
+    write_pct = 50;
+    id_count  = 16;
+    traffic_background(1000000);
+
+    injections = 48;
+    missed     = 0;
+    for (int i = 0; i < injections; i++) begin
+      env.wait_cycles(60 + int'($urandom % 240));
+      chan  = random_channel();
+      group = int'($urandom % 2);
+      roll  = int'($urandom % 8);
+      case (roll)
+        0: aim = sf_retire_aim::col(sf_retire_aim::CaParity, COL_RD);
+        1: aim = sf_retire_aim::col(sf_retire_aim::CaParity, COL_WR);
+        2: aim = sf_retire_aim::col(sf_retire_aim::WriteCrc, COL_WR);
+        3: aim = sf_retire_aim::row(sf_retire_aim::CaParity, env.dcfg.same_bank ? ROW_REFSB : ROW_REFAB);
+        4: aim = sf_retire_aim::row(sf_retire_aim::CaParity, ROW_RFMSB);
+        5: aim = sf_retire_aim::row(sf_retire_aim::CaParity, ROW_ACT);
+        6: aim = sf_retire_aim::row(sf_retire_aim::CaParity, ROW_PRE);
+        default: aim = sf_retire_aim::col(sf_retire_aim::WriteCrc, COL_WR);
+      endcase
+      aim_at(chan, group, aim, 4 * int'(env.tm.to_regs().refi), hit);
+      if (hit) kinds[roll]++;
+      else missed++;
+
+      // Now and then the traffic pauses long enough for power-down
+      if (i % 12 == 11) begin
+        stop_traffic = 1;
+        wait_traffic();
+        stop_traffic = 0;
+        env.drain();
+        aim_at(random_channel(), int'($urandom % 2), sf_retire_aim::row(sf_retire_aim::CaParity, ROW_PDE), 2000, hit);
+        traffic_background(1000000);
+      end
+    end
+    stop_traffic = 1;
+    wait_traffic();
+    stop_traffic = 0;
+    env.drain();
+
+    $display("alert random: hits on MRW %0d, RD %0d, WR %0d, write CRC %0d, REF %0d, RFM %0d, ACT %0d, PRE %0d; %0d aims missed; %0d CA-parity and %0d write-CRC alerts",
+             list_hits, kinds[0], kinds[1], kinds[2] + kinds[7], kinds[3], kinds[4], kinds[5],
+             kinds[6], missed, alert_count(0), alert_count(1));
+    if (kinds[3] == 0) sf_tb_report::error("no CA-parity error landed on a refresh");
+    if (alert_count(0) == 0 || alert_count(1) == 0) sf_tb_report::error("not every alert kind was raised");
+    check_chan_states(5'b00000);
+    write_pct = 0;
+    read_back("after random alerts");
+    check_replay();
+  endtask
+endclass
+
+class test_alert_recovery_timing extends sf_retire_test_base;
+  function new();
+    super.new("test_alert_recovery_timing");
+    watchdog = 900000;
+  endfunction
+
+  // Windows at their floors for the fastest legal PHY, DDR5-6400 (the longest tWR in cycles),
+  // and RFM thresholds low enough that RFMsb comes often
+  function void configure();
+    env.dcfg.wrdata_lat      = 3;
+    env.dcfg.ca_alert_delay  = 2;
+    env.dcfg.ca_alert_pulse  = 2 + int'($urandom % 11);
+    env.dcfg.crc_alert_delay = 1 + int'($urandom % 8);
+    env.dcfg.crc_alert_pulse = 1 + int'($urandom % 12);
+    env.fw.alert_window      = 12;
+    env.fw.ca_window         = 2;
+    env.fw.rd_lat_max        = 8;
+    for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 8;
+    env.dcfg.raa_imt         = 8;
+    env.dcfg.raa_mmt         = 24;
+    env.dcfg.raa_ref_dec     = 8;
+    for (int c = 0; c < 5; c++)
+      for (int g = 0; g < 2; g++) env.phy[c].dimm[g].pre_refresh_check = 1;
+  endfunction
+
+  task body();
+    sf_retire_aim aim;
+    int           kinds[6];
+    int           chan;
+    int           roll;
+    bit           hit;
+    int           missed;
+
+    sf_tb_report::info($sformatf("ALERT_WINDOW %0d, CA_WINDOW %0d, RD_LAT_MAX %0d, WR %0d cycles, %s", env.fw.alert_window,
+                                 env.fw.ca_window, env.fw.rd_lat_max, int'(env.tm.to_regs().wr), alert_timing()));
+    env.fw.boot();
+    attach_replay();
+    start_observer();
+    make_pool(128);
+    prefill();
+    set_backpressure(90, 1);
+    write_pct = 50;
+    id_count  = 16;
+    traffic_background(1000000);
+
+    missed = 0;
+    for (int i = 0; i < 48; i++) begin
+      env.wait_cycles(40 + int'($urandom % 160));
+      chan = random_channel();
+      roll = i % 6;
+      case (roll)
+        0: aim = sf_retire_aim::col(sf_retire_aim::CaParity, COL_WR);
+        1: aim = sf_retire_aim::row(sf_retire_aim::CaParity, ROW_ACT);
+        2: aim = sf_retire_aim::col(sf_retire_aim::CaParity, COL_RD);
+        3: aim = sf_retire_aim::row(sf_retire_aim::CaParity, ROW_REFSB);
+        4: aim = sf_retire_aim::row(sf_retire_aim::CaParity, ROW_RFMSB);
+        default: aim = sf_retire_aim::col(sf_retire_aim::WriteCrc, COL_WR);
+      endcase
+      aim_at(chan, int'($urandom % 2), aim, 4 * int'(env.tm.to_regs().refi), hit);
+      if (hit) kinds[roll]++;
+      else missed++;
+    end
+    stop_traffic = 1;
+    wait_traffic();
+    stop_traffic = 0;
+    env.drain();
+
+    $display("recovery timing: CA-parity errors on WR %0d, ACT %0d, RD %0d, REFsb %0d, RFMsb %0d, write CRC %0d; %0d aims missed",
+             kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5], missed);
+    if (kinds[0] == 0 || kinds[3] == 0 || kinds[4] == 0)
+      sf_tb_report::error("no CA-parity error landed on a WR, a REFsb or an RFMsb");
+    write_pct = 0;
+    read_back("after alerts with the windows at their floors");
+    check_replay();
+  endtask
+endclass
+
+function automatic sf_test_base sf_test_create_retire(string name);
+  test_read_latency          read_latency;
+  test_rw1_older_read        rw1;
+  test_rw2_held_read         rw2;
+  test_rw3_late_data         rw3;
+  test_rw4_long_pulse        rw4;
+  test_dr7_power_alerts      dr7;
+  test_player_rewind         player_rewind;
+  test_alert_random          alert_random;
+  test_alert_recovery_timing recovery_timing;
+  case (name)
+    "test_read_latency":          begin read_latency = new(); return read_latency; end
+    "test_rw1_older_read":        begin rw1 = new(); return rw1; end
+    "test_rw2_held_read":         begin rw2 = new(); return rw2; end
+    "test_rw3_late_data":         begin rw3 = new(); return rw3; end
+    "test_rw4_long_pulse":        begin rw4 = new(); return rw4; end
+    "test_dr7_power_alerts":      begin dr7 = new(); return dr7; end
+    "test_player_rewind":         begin player_rewind = new(); return player_rewind; end
+    "test_alert_random":          begin alert_random = new(); return alert_random; end
+    "test_alert_recovery_timing": begin recovery_timing = new(); return recovery_timing; end
+    default: return null;
+  endcase
+endfunction
