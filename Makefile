@@ -10,7 +10,7 @@ TOP_F          := $(SF_ROOT)/rtl/sf_top.f
 LINT_VLT       := $(SF_ROOT)/rtl/lint/verilator.vlt
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top regs-check \
-        model synth pnr mutants mutants-draw clean
+        model formal beyond-design synth pnr mutants mutants-draw clean
 
 all: lint elab test
 
@@ -54,6 +54,17 @@ mutants-draw:
 # Outside CI
 model:
 	MODEL_BUILD_DIR=$(BUILD)/model bash scripts/run_model.sh
+
+formal:
+	bash formal/run_formal.sh $(BUILD)/formal
+
+# Beyond-design trials at their full count through the AXI ports
+beyond-design:
+	SF_TEST_JOBS=1 bash dv/run_tests.sh $(BUILD)/beyond test_smoke
+	$(BUILD)/beyond/obj/Vtb_top +TEST=test_beyond_design +SEED=91 +TABLES=$(BUILD)/beyond/gen +TRIALS=100000 \
+	  +verilator+rand+reset+2 +verilator+seed+91 > $(BUILD)/beyond/test_beyond_design.full.log 2>&1; \
+	  grep -v "^  miss" $(BUILD)/beyond/test_beyond_design.full.log | tail -n 5; \
+	  grep -q "^TEST PASSED: test_beyond_design" $(BUILD)/beyond/test_beyond_design.full.log
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth

@@ -12,6 +12,7 @@ build="$(mkdir -p "$1" && cd "$1" && pwd)"
 shift
 lists=("$SF_ROOT"/dv/tests/*_tests.txt)
 jobs="${SF_BUILD_JOBS:-2}"
+parallel="${SF_TEST_JOBS:-$jobs}"
 limit="${SF_TEST_TIMEOUT:-1200}"
 
 # Tables and register constants from the register description and galois
@@ -52,25 +53,45 @@ for want in "$@"; do
   [ $found -eq 0 ] && runs+=("$want:1")
 done
 
-passed=0
-failed=0
-for run in "${runs[@]}"; do
-  name="${run%%:*}"
-  seed="${run##*:}"
-  log="$build/$name.$seed.log"
+# One run: its result line goes to the console and to a file for the count
+run_one() {
+  local name="$1" seed="$2"
+  local log="$build/$name.$seed.log"
+  local start code seconds reason line
   start=$(date +%s)
   timeout "$limit" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" +TABLES="$build/gen" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
   code=$?
   seconds=$(( $(date +%s) - start ))
   if [ $code -eq 0 ] && grep -q "^TEST PASSED: $name" "$log"; then
-    echo "PASS $name seed $seed ($seconds s)"
-    passed=$((passed + 1))
+    line="PASS $name seed $seed ($seconds s)"
   else
     reason="$(grep -m 1 "^TEST FAILED" "$log" | cut -c 1-200)"
     [ $code -eq 124 ] && reason="time-out after $limit s"
     [ -z "$reason" ] && reason="exit $code, no result line"
-    echo "FAIL $name seed $seed ($seconds s): $reason"
+    line="FAIL $name seed $seed ($seconds s): $reason"
+  fi
+  echo "$line" > "$build/$name.$seed.result"
+  echo "$line"
+}
+
+# Runs side by side, at most $parallel at once
+for run in "${runs[@]}"; do
+  rm -f "$build/${run%%:*}.${run##*:}.result"
+done
+for run in "${runs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+  run_one "${run%%:*}" "${run##*:}" &
+done
+wait
+
+passed=0
+failed=0
+for run in "${runs[@]}"; do
+  result="$build/${run%%:*}.${run##*:}.result"
+  if grep -q "^PASS" "$result" 2>/dev/null; then
+    passed=$((passed + 1))
+  else
     failed=$((failed + 1))
   fi
 done

@@ -151,8 +151,19 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
+# Benches by build cost, so the longest start first
+COST = ["sched_unit", "ecc_unit", "regs_unit", "issue_unit", "host_unit"]
+
+# A mutant build runs once, so benches whose runs take seconds compile their C++ without
+# optimization, which saves about a third of the compile time. The scheduler bench runs for
+# minutes and is eight times slower unoptimized, so it keeps the default.
+UNOPTIMIZED = {"ecc_unit", "regs_unit", "issue_unit", "host_unit"}
+
+
 def run_test(copy, test, build):
-    env = dict(os.environ, SF_ROOT=str(copy), SF_MUTANT="1")
+    env = dict(os.environ, SF_ROOT=str(copy), SF_MUTANT="1", JOBS="2", SF_BUILD_JOBS="2")
+    if test in UNOPTIMIZED:
+        env["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
     command = ["bash", str(copy / BENCHES[test]), str(build)]
     try:
         proc = subprocess.run(command, cwd=copy, env=env, stdout=subprocess.PIPE,
@@ -189,8 +200,10 @@ def run(args):
     for row in rows:
         if row["unit"] not in enabled:
             print(f"mutant {row['id']:>2} {row['unit']:<8} not run: unit not yet enabled")
+    order = sorted(chosen, key=lambda row: COST.index(row["test"]) if row["test"] in COST else len(COST))
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        outcomes = list(pool.map(lambda row: one(row, build, args.keep), chosen))
+        results = dict(zip((row["id"] for row in order), pool.map(lambda row: one(row, build, args.keep), order)))
+    outcomes = [results[row["id"]] for row in chosen]
     for row, outcome in zip(chosen, outcomes):
         number = int(row["line"])
         status = outcome

@@ -2,6 +2,7 @@
 """Runs the unit benches and the top-level tests and sums up their results."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import subprocess
@@ -10,15 +11,16 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
-# name, kind, command (build folder appended), time limit in seconds
+# name, kind, command (build folder appended), time limit in seconds, longest first
 SUITES = [
-    ("ecc_unit", "units", ["bash", "dv/unit/ecc/run.sh"], 1200),
-    ("sched_unit", "units", ["bash", "dv/unit/sched/run.sh"], 1200),
-    ("dimm_unit", "units", ["bash", "dv/unit/dimm/run.sh"], 900),
-    ("regs_unit", "units", ["bash", "dv/unit/regs/run.sh"], 900),
-    ("issue_unit", "units", ["bash", "dv/unit/issue/run.sh"], 900),
-    ("host_unit", "units", ["bash", "dv/unit/host/run.sh"], 900),
-    ("top", "top", ["bash", "dv/run_tests.sh"], 3600),
+    ("top", "top", ["bash", "dv/run_tests.sh"], 7200),
+    ("sched_unit", "units", ["bash", "dv/unit/sched/run.sh"], 1800),
+    ("ecc_unit", "units", ["bash", "dv/unit/ecc/run.sh"], 1800),
+    ("regs_unit", "units", ["bash", "dv/unit/regs/run.sh"], 1200),
+    ("issue_unit", "units", ["bash", "dv/unit/issue/run.sh"], 1200),
+    ("dimm_unit", "units", ["bash", "dv/unit/dimm/run.sh"], 1200),
+    ("host_unit", "units", ["bash", "dv/unit/host/run.sh"], 1200),
+    ("rebuild_unit", "units", ["bash", "dv/unit/rebuild/run.sh"], 600),
 ]
 
 RESULT = re.compile(r"^(PASS|FAIL)\s*:?\s+(\S+)")
@@ -37,15 +39,19 @@ def known_issues():
     return known
 
 
-def run(suite, build):
+def run(suite, build, jobs):
     name, _, command, limit = suite
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "suite.log"
+    # The top-level model is the longest build, and its runs fill every core once it is built
+    env = dict(os.environ, JOBS="2", SF_BUILD_JOBS="2")
+    if name == "top":
+        env.update(SF_BUILD_JOBS=str(max(2, jobs // 2)), SF_TEST_JOBS=str(jobs))
     start = time.time()
     try:
         with open(log, "w") as out:
-            proc = subprocess.run(command + [str(folder)], cwd=ROOT, stdout=out,
+            proc = subprocess.run(command + [str(folder)], cwd=ROOT, stdout=out, env=env,
                                   stderr=subprocess.STDOUT, timeout=limit)
         code = proc.returncode
     except subprocess.TimeoutExpired:
@@ -66,7 +72,7 @@ def main():
     passed, failed, known_failed = 0, [], []
     workers = max(1, min(len(suites), args.jobs // 2 or 1))
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        for name, code, log, seconds in pool.map(lambda s: run(s, build), suites):
+        for name, code, log, seconds in pool.map(lambda s: run(s, build, args.jobs), suites):
             text = log.read_text(errors="replace").splitlines()
             results = [RESULT.match(line) for line in text]
             results = [m for m in results if m]

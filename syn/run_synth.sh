@@ -1,74 +1,156 @@
 #!/usr/bin/env bash
-# Synthesis onto ASAP7 (slow corner) unit by unit, with the RAM wrappers on macros, then buffering and
-# timing before placement.
-# The flattened whole block does not fit in memory in one Yosys run, so every unit is its own top.
+# Whole-block synthesis onto ASAP7 and timing at the slow corner: run_synth.sh <build-dir>
 set -euo pipefail
 out="${1:-build/synth}"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 export SF_ROOT="$root"
 platform="${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}/platforms/asap7"
-units="${SYNTH_UNITS:-sf_align sf_raim sf_issue sf_rebuild sf_csr sf_ras sf_refresh sf_host sf_ecc sf_sched}"
+jobs="${SYNTH_JOBS:-2}"
 mkdir -p "$out"
 out="$(cd "$out" && pwd)"
+
+# One netlist per unit variant. The flattened block does not fit in one Yosys run, so every
+# variant is synthesized alone and sf_top links them. Inside a unit, every submodule is mapped on
+# its own and the unit is flattened afterwards, to keep the memory of the largest units down.
+variants=(
+  "sf_sched sf_sched"
+  "sf_host sf_host"
+  "sf_ecc_g0 sf_ecc -G Group=0"
+  "sf_ecc_g1 sf_ecc -G Group=1"
+  "sf_ras sf_ras"
+  "sf_refresh sf_refresh"
+  "sf_raim sf_raim"
+  "sf_issue sf_issue"
+  "sf_align sf_align"
+  "sf_rebuild sf_rebuild"
+  "sf_csr sf_csr"
+)
+blackboxes="sf_host sf_csr sf_sched sf_refresh sf_issue sf_align sf_ecc sf_raim sf_ras sf_rebuild"
 
 # Slow-corner libraries unpacked outside the repository
 libs="$out/lib"
 mkdir -p "$libs"
-for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib* \
-           "$platform"/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2*.lib*; do
+for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz; do
   name="$(basename "$lib" .gz)"
-  [ -f "$libs/$name" ] || { if [[ "$lib" == *.gz ]]; then zcat "$lib" > "$libs/$name"; else cp "$lib" "$libs/$name"; fi; }
+  [ -f "$libs/$name" ] || zcat "$lib" > "$libs/$name"
 done
-macros=("$platform"/lib/NLDM/fakeregfile_64x64.lib "$platform"/lib/NLDM/fakeregfile_128x64.lib "$platform"/lib/NLDM/fakeram_256x64.lib)
-liberty_args=""
+seq_lib="$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+macros="fakeregfile_64x64 fakeregfile_128x64 fakeram_256x64"
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+liberty_args="-liberty $seq_lib"
 for lib in "$libs"/*.lib; do liberty_args="$liberty_args -liberty $lib"; done
-
-printf "%-12s %10s %12s %10s %10s\n" unit cells area_um2 wns_ps tns_ps > "$out/summary.txt"
-status=0
-for unit in $units; do
-  dir="$out/$unit"
-  mkdir -p "$dir"
-  if ! TMPDIR=/tmp yosys -q -l "$dir/yosys.log" -p "
-      $(for lib in "${macros[@]}"; do echo "read_liberty -lib $lib;"; done)
-      read_slang -D SYNTHESIS -D SF_ASAP7_MACROS -f $root/rtl/sf_top.f --top $unit
-      synth -top $unit -flatten
-      dfflibmap $liberty_args
-      abc -D 2500 $liberty_args
-      opt_clean -purge
-      hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-      tee -q -o $dir/stat.txt stat $liberty_args
-      write_verilog -noattr $dir/$unit.v
-    "; then
-    echo "synthesis of $unit failed (see $dir/yosys.log)"
-    status=1
-    continue
-  fi
-
-  # Buffering and sizing before placement, with the platform's wire RC, then timing
-  {
-    echo "read_lef $platform/lef/asap7_tech_1x_201209.lef"
-    echo "read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
-    for macro in fakeregfile_64x64 fakeregfile_128x64 fakeram_256x64; do echo "read_lef $platform/lef/$macro.lef"; done
-    for lib in "$libs"/*.lib "${macros[@]}"; do echo "read_liberty $lib"; done
-    echo "read_verilog $dir/$unit.v"
-    echo "link_design $unit"
-    echo "read_sdc $root/syn/sf_top.sdc"
-    echo "source $platform/setRC.tcl"
-    echo "repair_design"
-    echo "repair_timing -setup -max_iterations 4000"
-    echo "report_checks -path_delay max -group_path_count 3 -digits 1 > $dir/timing_max.rpt"
-    echo "report_wns > $dir/wns.rpt"
-    echo "report_tns > $dir/tns.rpt"
-  } > "$dir/timing.tcl"
-  if ! openroad -no_init -exit "$dir/timing.tcl" > "$dir/timing.log" 2>&1; then
-    echo "timing of $unit failed (see $dir/timing.log)"
-    status=1
-    continue
-  fi
-  cells="$(awk '/ cells$/ {print $1; exit}' "$dir/stat.txt")"
-  area="$(awk '/Chip area/ {print $NF; exit}' "$dir/stat.txt")"
-  printf "%-12s %10s %12s %10s %10s\n" "$unit" "${cells:-?}" "${area:-?}" \
-    "$(awk '{print $NF}' "$dir/wns.rpt")" "$(awk '{print $NF}' "$dir/tns.rpt")" >> "$out/summary.txt"
+macro_reads=""
+macro_stat=""
+for macro in $macros; do
+  macro_reads="$macro_reads read_liberty -lib $platform/lib/NLDM/$macro.lib;"
+  macro_stat="$macro_stat -liberty $platform/lib/NLDM/$macro.lib"
 done
+
+# Mapping recipe shared by the units and the glue. ABC maps for delay without choice computation,
+# which the largest units need to finish, and sizing is left to OpenROAD.
+map_cells="
+  dfflibmap -liberty $seq_lib $dont_use
+  opt
+  setundef -zero
+  abc -script +strash;dretime;map,{D} -D 2500 $liberty_args $dont_use
+  splitnets
+  opt_clean -purge
+  hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L"
+
+synth_variant() {
+  local name="$1" unit="$2"
+  shift 2
+  local dir="$out/$name"
+  mkdir -p "$dir"
+  if [ -n "${SYNTH_REUSE:-}" ] && [ -s "$dir/$name.v" ]; then return; fi
+  rm -f "$dir/$name.v"
+  /usr/bin/time -f "%e s %M kB" -o "$dir/resources.txt" env TMPDIR=/tmp yosys -q -l "$dir/yosys.log" -p "
+    $macro_reads
+    read_slang -D SYNTHESIS -D SF_ASAP7_MACROS -f $root/rtl/sf_top.f --top $unit --keep-hierarchy $*
+    synth -top $unit -noabc
+    $map_cells
+    flatten
+    opt_clean -purge
+    rename -top $name
+    hierarchy -top $name
+    tee -q -o $dir/stat.txt stat $liberty_args $macro_stat
+    write_verilog -noattr $dir/$name.v
+  " > /dev/null 2>&1 || echo "synthesis of $name failed (see $dir/yosys.log)"
+}
+
+# Units, at most $jobs Yosys runs at once
+for variant in "${variants[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
+  # shellcheck disable=SC2086
+  synth_variant $variant &
+done
+wait
+
+# Glue of sf_top with the units as black boxes. Instance parameters are dropped and the two
+# decoder variants renamed, so the instances bind to the unit netlists.
+glue="$out/sf_top"
+mkdir -p "$glue"
+TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
+  $macro_reads
+  read_slang -D SYNTHESIS -D SF_ASAP7_MACROS -f $root/rtl/sf_top.f --top sf_top \
+    $(printf -- '--blackboxed-module %s ' $blackboxes)
+  synth -top sf_top -flatten -noabc
+  $map_cells
+  write_rtlil $glue/glue.il
+" > /dev/null
+params="$(grep -o '^    parameter \\[A-Za-z_0-9]*' "$glue/glue.il" | sort -u | awk '{printf " -unset %s", substr($2, 2)}')"
+TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
+  read_rtlil $glue/glue.il
+  setparam $params sf_top/*
+  chtype -set sf_ecc_g0 sf_top/c:g_group?0?.u_ecc
+  chtype -set sf_ecc_g1 sf_top/c:g_group?1?.u_ecc
+  tee -q -o $glue/stat.txt stat $liberty_args
+  write_verilog -noattr $glue/sf_top.v
+" > /dev/null
+
+netlists=("$glue/sf_top.v")
+for variant in "${variants[@]}"; do
+  name="${variant%% *}"
+  [ -s "$out/$name/$name.v" ] || { echo "netlist of $name is missing"; exit 1; }
+  netlists+=("$out/$name/$name.v")
+done
+
+# Link and time the whole block. Cells are unplaced, so wires have no length, and only data
+# pins are timed because the reset is not buffered yet. Reports are written after buffering
+# (timing/buffered) and again after sizing (timing), because sizing a block this large is slow.
+timing="$out/timing"
+mkdir -p "$timing/buffered"
+reports() {
+  echo "report_wns > $1/wns.rpt"
+  echo "report_tns > $1/tns.rpt"
+  echo "report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -digits 1 > $1/worst_paths.rpt"
+  echo "report_checks -path_delay max -group_path_count 2000 -endpoint_path_count 1 -format json > $1/paths.json"
+  echo "set counts [open $1/counts.txt w]"
+  echo "puts \$counts \"cells [llength [get_cells *]]\""
+  echo "puts \$counts \"area_um2 [format %.0f [expr {[rsz::design_area] * 1e12}]]\""
+  echo "puts \$counts \"failing endpoints [sta::endpoint_violation_count max]\""
+  echo "close \$counts"
+}
+{
+  echo "read_lef $platform/lef/asap7_tech_1x_201209.lef"
+  echo "read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
+  for macro in $macros; do echo "read_lef $platform/lef/$macro.lef"; done
+  for lib in "$seq_lib" "$libs"/*.lib; do echo "read_liberty $lib"; done
+  for macro in $macros; do echo "read_liberty $platform/lib/NLDM/$macro.lib"; done
+  for netlist in "${netlists[@]}"; do echo "read_verilog $netlist"; done
+  echo "link_design sf_top"
+  echo "read_sdc $root/syn/sf_top.sdc"
+  echo "source $platform/setRC.tcl"
+  echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}"
+  echo "set_dont_touch [get_nets rst_ni]"
+  echo "repair_design"
+  reports "$timing/buffered"
+  echo "repair_timing -setup -max_iterations ${SYNTH_REPAIR_ITERATIONS:-500}"
+  reports "$timing"
+} > "$timing/timing.tcl"
+/usr/bin/time -f "%e s %M kB" -o "$timing/resources.txt" \
+  openroad -no_init -exit "$timing/timing.tcl" > "$timing/timing.log" 2>&1 \
+  || { echo "timing failed (see $timing/timing.log)"; exit 1; }
+
+python3 "$root/syn/summary.py" "$out" "$timing" "${variants[@]%% *}" > "$out/summary.txt"
 cat "$out/summary.txt"
-exit $status
