@@ -63,15 +63,16 @@ First review
        every channel in service. Channel masks are used only for killed and
        isolated channels and for power-state resends.
      - Bank-state comparison across channels in service, every cycle of
-       every top-level test. Rebuild test not yet written
+       every top-level test, with the rebuilt channel compared from its
+       join. test_rebuild_page_policy, test_rebuild_saturated
    * - DR-5
      - With two or more ranks, four ACTs per tFAW per rank summed over ranks
        exceeds one line per cycle, so 85% of that bound cannot be reached.
      - major
      - The random-line target is measured against the lesser of the activate
        bound and one line per group per cycle, and the test prints both.
-     - sched_unit closed-page runs for 1, 2 and 4 ranks. Top-level test not
-       yet written
+     - sched_unit closed-page runs and test_random_closed_page, each for 1, 2
+       and 4 ranks
    * - DR-6
      - A dead channel stuck at zero returns valid codewords. With one failed
        device elsewhere, the cross-check blames the channel that made a
@@ -94,7 +95,7 @@ First review
        of both groups, nothing else follows for one window, an alert in that
        time resends the command to the alerting channels alone, and the
        recovery PREab skips ranks in power-down or self-refresh.
-     - Not built
+     - test_dr7_power_alerts
    * - DR-8
      - One channel drops an RFM. The controller had already reduced the RAA
        count and cleared the tracker at issue, so ACTs resume and that DIMM
@@ -102,8 +103,8 @@ First review
      - major
      - RAA reductions and tracker clears are applied when the REF or RFM
        retires, and ACTs to its banks wait until then.
-     - sched_unit RAA runs, model issue_pipe. test_hammer_alert not yet
-       written
+     - sched_unit RAA runs, model issue_pipe, test_row_hammer with CA-parity
+       alerts on REF and RFM
    * - DR-9
      - A rebuild step holds its maintenance entries for 40 to 75 cycles, so a
        few reserved entries cap the share near 10 to 20% and higher shares
@@ -112,7 +113,7 @@ First review
      - 24 maintenance read and write entries per group and a 24-line data
        buffer, sized by Little's law for a 50% share. Maintenance writes count
        toward the drain watermark.
-     - Not built
+     - test_rebuild_share
    * - DR-10
      - In degraded mode every read is a reconstruction, and every read queued
        a demand scrub that cannot repair the dead channel. That cost 10 to 20%
@@ -121,14 +122,15 @@ First review
      - Demand scrub only for unmarked corrections and suspect-channel
        reconstructions in channels in service, behind a recent-line filter
        and a rate cap.
-     - test_kill_throughput (demand scrub not built)
+     - test_demand_dead_channel (no demand scrub queued, throughput and
+       latency against healthy with demand scrub on), test_kill_throughput
    * - DR-11
      - A shadow timing set committed under saturated traffic waits for an
        idle moment that never comes.
      - minor
      - A commit outside self-refresh quiesces both groups itself.
-     - regs_unit commit test, sched_unit quiesce. Top-level test under
-       traffic not yet written
+     - regs_unit commit test, sched_unit quiesce, test_shadow_commit under
+       saturated traffic
    * - DR-12
      - A second channel killed during a rebuild makes every line at or above
        the watermark UE, including lines hosts wrote to all five channels
@@ -136,7 +138,7 @@ First review
      - minor
      - None. Two channels out is beyond the design. The specification states
        the outcome, and no read returns wrong data.
-     - Not built
+     - test_rebuild_second_kill
 
 Second review
 =============
@@ -162,7 +164,7 @@ specification.
      - A UE walk read is written back as a full stripe with key zero (poison)
        under the same dirty check. The line stays UE until a host writes it,
        and the watermark can pass it.
-     - Not built (rule in the specification), model replay_msgs
+     - test_rebuild_stale_ue, model replay_msgs
    * - R2-2
      - A read issues right after a write to the same line, and one channel
        drops the write with a write-CRC error. The read's bursts arrive
@@ -219,6 +221,66 @@ specification.
        killed every read is UE and the block keeps responding. The
        one-channel rule applies to bucket kills only.
      - test_second_stuck_alert, model issue_pipe
+
+Review of the read-retirement change
+===================================
+
+A later change lets reads and every other command except WR retire after the
+shorter CA-parity window (``ca_window``) instead of ``alert_window``, to bring
+unloaded read latency near ``max(ca_window, rd_lat)`` plus the pipeline. One
+reviewer with the requirements, the plan and the specification's alert and
+alignment sections worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - RW-1
+     - Read R of line A is older than write W of A, so it has no blocker, but
+       it issues 12 cycles after W. R retires at ``ca_window`` and W's
+       write-CRC alert comes later. R's data mixes old and new channels. With
+       a channel erased it rebuilds wrong data as OKAY, otherwise a good line
+       gets SLVERR.
+     - critical
+     - At issue a RD is compared with every unretired WR in the replay
+       buffer and retires no earlier than the youngest match, whatever the
+       queue age of the two.
+     - test_rw1_older_read, issue_unit (read_held_by_write,
+       retry_held_reads), model issue_pipe (CE-7)
+   * - RW-2
+     - Read R1 is held behind a write of its line and a younger R2 has
+       already retired. An alert arrives. sf_align must deliver R2 and
+       discard R1, but it releases in issue order, so the retry hangs or R2
+       is lost with its return slot.
+     - critical
+     - Reads retire in issue order among reads.
+     - test_rw2_held_read, issue_unit (retry_held_reads)
+   * - RW-3
+     - With ``rd_lat`` up to ``rd_lat_max`` above the retry wait, sf_align is
+       flushed before the data of reads issued before the failing command
+       arrives, so those bursts pair with later reads and every following
+       stripe is shifted. The old rule had the same hole whenever
+       ``RD_LAT_MAX`` exceeded ``ALERT_WINDOW``.
+     - critical
+     - Step 1 of a retry also waits ``rd_lat_max`` after the last RD or MRR
+       before the flush.
+     - test_rw3_late_data, issue_unit (retry_short_window,
+       retry_window_floors)
+   * - RW-4
+     - A 12-cycle CA-parity pulse with a short ``ca_window``: the retry ends
+       while the pulse is still high, a second retry runs, and at
+       ``RETRY_LIMIT`` 2 a healthy channel is killed (and every error is
+       charged twice).
+     - major
+     - Only retirement uses ``ca_window``. A retry waits ``alert_window``
+       after the alert rose and after the last command, ending in the same
+       cycle in both groups.
+     - test_rw4_long_pulse
 
 Found by model checking
 =======================

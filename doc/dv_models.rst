@@ -94,18 +94,25 @@ every bank index and a REFsb for its own. Nothing is checked while a rank is
 in self-refresh, and the count starts again at SRX. For example, with tREFI of
 12480 clocks and ``postpone_max`` of 4, a rank refreshed at clock 1000 must
 receive its second refresh of each bank index before clock 1000 + 6 x 12480.
-``ref_count[r]`` counts every REF command of rank r.
+``ref_count[r]`` counts every REF command of rank r, and ``max_ref_owed`` holds
+the largest count seen just before a refresh arrived, which a test compares
+with ``postpone_max + 1``.
 
 Each bank keeps an RAA count. An ACT adds one, a REF covering the bank
 subtracts ``raa_ref_dec`` and an RFM covering it subtracts ``raa_imt``, both
 floored at zero. A count above ``raa_mmt`` is a violation, and ``max_raa``
-holds the largest count seen.
+holds the largest count seen. ``rfm_count[r]`` counts the RFMs of rank r.
 
 Each row keeps the number of ACTs since the last RFM covering its bank or the
 last refresh-window boundary of its rank, whichever is later. A window ends
 every ``window_refs`` refreshes of the rank, counted in REFsb commands divided
 by the bank count. A count above ``hot_threshold`` is a violation, and
-``max_row_acts_in_window`` holds the largest count seen.
+``max_row_acts_in_window`` holds the largest count seen. The controller clears
+its trackers when the boundary refresh retires, and in same-bank mode other
+banks keep taking ACTs until then, so the model starts the new window
+``window_delay`` cycles after the boundary refresh arrived. Tests set it to
+``alert_window + 1``. The two row-hammer violations are also counted on their
+own, in ``raa_violations`` and ``hot_row_violations``.
 
 Data
 ----
@@ -171,6 +178,27 @@ A killed channel is taken out of checking with ``set_checking(0)``. A rebuild
 replaces its DIMMs: ``replace()`` clears memory, mode registers and all state,
 so the new DIMM must see an MRW before it is used, and ``set_checking(1)``
 starts the checks again from the first command of the init list.
+``replace(1)`` keeps the memory, so the new DIMM holds the old one's content
+from the kill. For every line written since, that is a burst with a valid key
+and stale data, which only the walk may replace. The rebuild tests use it to
+check that no line the walk has not passed is read from the new DIMM.
+
+Replay observation
+==================
+
+A PHY model with an ``observer`` set passes it every command with its cycle
+and whether the CA-parity block dropped it, every write burst with whether the
+DIMM stored it, and every change of its alert level. The replay check of the
+alert tests is such an observer. Each DIMM model also counts the commands it
+executes, per rank and row operation in ``row_received`` and per rank, mode
+register and value in ``mr_received`` (MRR with value zero), so a test can see
+how often each init-list entry arrived.
+
+``pre_refresh_check`` makes a PRE, PRESB or PREAB that covers a bank inside
+tRFCsb of its REFsb or tRFMsb of its RFMsb a violation. It is off by default,
+because the specification allows a precharge of a closed bank at any time and
+asks for the wait only from the recovery PREab of a retry. The alert test with
+the windows at their floors turns it on.
 
 What the models do not do
 =========================

@@ -15,12 +15,6 @@ Not built
 
    * - Item
      - Reason
-   * - Rebuild walk, join, watermark and bandwidth share
-     - The walk engine holds every output idle, so ``CTRL.REBUILD_START`` has
-       no effect and ``WALK_POS0`` and ``WALK_POS1`` stay at zero.
-   * - Patrol and demand scrub
-     - sf_ras has no scrub engine yet. ``RAS_CTRL.PATROL``, ``DEMAND``,
-       ``DEMAND_CAP`` and ``RAS_PATROL`` have no effect.
    * - Init-list player rewind after a retry
      - The player restarts its current entry instead of the first unretired
        entry of the retry window, so an entry sent earlier in the window is
@@ -28,9 +22,6 @@ Not built
    * - Power-state commands and alerts (design review row DR-7)
      - Neither the quiet alert window around power-down and self-refresh
        entry nor the resend to the alerting channels alone is built.
-   * - Maintenance mismatch flag
-     - The mismatch flag of ``mnt_done`` is always 0, so it reports nothing
-       yet.
 
 Not working as specified
 ========================
@@ -42,19 +33,28 @@ Not working as specified
    * - Item
      - Reason
    * - Unloaded read latency
-     - We measure 50 to 57 cycles from AR to the first R beat against the
-       architecture budget of about 28 (``make test``, test_kill_throughput
-       and test_kill_channel). A stripe is released only after its read has
-       retired, and with ``alert_window`` at 24 that wait adds about 26
-       cycles.
-   * - Error log SOURCE field
-     - The decode event carries only a maintenance bit, so every maintenance
-       line would be logged as patrol scrub (SOURCE 1), rebuild and demand
-       scrub included.
-   * - Marks passed from decoder to RAIM stage
-     - ``chan_dec_t`` has no field for the marked devices, so the decoder
-       passes them in spare ``corr_dev`` entries of codewords without an
-       unmarked correction.
+     - test_read_latency measures 39 cycles from AR to the first R beat,
+       healthy and with a killed channel alike, against the architecture
+       budget of about 28 (``rd_lat`` 10, reset ``CA_WINDOW`` 12). About 16
+       of the 39 cycles lie between AR and the RD, most of them the ACT and
+       tRCD of a closed bank. From RD to the first R beat it measures 24
+       cycles where the latency table of the specification adds up to 23.
+       The issue unit bench (phase align_retire_limited) finds the stripe
+       leaving alignment in the specified cycle, so the extra cycle lies
+       between the aligner and the R channel.
+   * - Beyond-design trials (use case 1)
+     - Through the ports, 100,000 trials of test_beyond_design (seed 91,
+       ``+TRIALS=100000``) flagged 99.831% as uncorrectable against the 99.9%
+       target, with 169 OKAY reads of wrong data. 128 of them are one batch:
+       two devices of one channel with fixed error patterns (one lane
+       flipped, and the pattern 0x50) while another channel returned garbage.
+       A fixed pattern gives every codeword of the burst the same syndrome,
+       so when the pair miscorrects to a single device it does so in all
+       eight codewords, the channel is not suspect, and the dead channel is
+       rebuilt from it. The other 41 had the dead channel returning another
+       line's data whose address key equals the read line's (one chance in
+       255), so it decoded clean. ``make test`` runs 20,000 trials (seed 1),
+       which drew no such pair and flagged 99.94%.
 
 Not yet verified or measured
 ============================
@@ -65,14 +65,33 @@ Not yet verified or measured
 
    * - Item
      - Reason
-   * - Top-level row-hammer, rebuild and random-parameter tests
-     - Not yet written. Top-level runs use DDR5-6400 with 16 Gb devices only,
-       and random legal timing sets run only in sched_unit.
-   * - Beyond-design trials at the top level
-     - The 400,000 trials run in ecc_unit on the decoder and RAIM stage
-       alone, not yet through the ports.
-   * - ``CTRL.ENABLE`` cleared with traffic in flight
-     - Not yet covered by any bench.
+   * - Refresh postponement at its limit
+     - test_refresh_postpone_limit checks that no DIMM count passes
+       ``POSTPONE_MAX + 1`` at REFI 390 with saturated row-hit reads, but the
+       largest count we saw was 1 for ``POSTPONE_MAX`` of 1, 4, 8 and 15. The
+       scheduler refreshes before it has to, so this traffic from the ports
+       never drives a rank to its limit.
+   * - Rebuild at the top level
+     - The rebuild sequence, walk, watermark and share run in rebuild_unit
+       against models of the schedulers and channel states. A full walk
+       through the ports covers at least ``2^22`` lines per group (``ROW_BITS``
+       is at least 14), which is about 17 million cycles per group at the
+       largest share, so top-level runs cover the join and a partial walk.
+   * - Rebuild end racing a kill of c
+     - The walk sets c HEALTHY one cycle after it sees both walks complete. A
+       stuck-alert kill of c in that same cycle is overwritten, because sf_ras
+       gives the rebuild unit the last word on c.
+   * - Patrol and demand scrub at the top level
+     - The scrub engines are built as the RAS section of the specification
+       describes, but the top-level scrub tests have not yet been run against
+       them.
+   * - ``CTRL.ENABLE`` clear with requests waiting at the ports
+     - test_enable_clear passed with transfers in flight and W beats sent
+       after the clear. The check that requests queued during the clear are
+       not accepted was added afterwards and has not been run yet. The
+       specification does not say in which cycle after the APB write the
+       ports stop accepting, so the test checks from the second cycle after
+       the write completes.
    * - Other tests of the test plan
      - Tests that the test plan names but the test lists do not hold are not
        yet written.
@@ -91,8 +110,9 @@ Not yet verified or measured
        sf_issue, while sf_csr and sf_rebuild meet. The remaining units had not
        finished. Macro areas are not included in the cell area.
    * - ``DEV_CE`` read timing
-     - A window read is a 400-way multiplexer over the device counts, and its
-       timing waits for the synthesis results.
+     - A window read now selects the ten counts of one group, rank and
+       channel into a register in the request cycle and the device in the
+       next, but the new path has not been timed in the ASAP7 flow.
    * - CI run time
      - ``.ci/run`` took 23 minutes on an 8-core machine (about 100 CPU
        minutes, so roughly an hour on two cores), above the ten-minute aim.
@@ -104,4 +124,60 @@ Not yet verified or measured
 Failing tests
 =============
 
-No test in the suite fails on the current main branch.
+The tests below fail and are listed in ``dv/tests/known_issues.txt``. Each
+figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
+16 Gb devices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - test_seq_throughput
+     - Sequential writes reach 100.0% and reads 98.4% data-bus utilization,
+       but the mix of two ports reading and two writing reaches 79.7% in each
+       group against the 85% target. Every port then has to run at its own
+       peak at once, and read-write turnarounds take the rest. With every port
+       reading and writing (test_full_rate) the buses reach 97.5%.
+   * - test_random_closed_page
+     - Random closed-page reads reach 84.5% of the bound of one line per
+       group per cycle with one rank (0.886 and 0.805 lines per cycle in groups
+       0 and 1) and 84.7% with four ranks (0.867 and 0.827), against 85%. Two
+       ranks reach 85.3%.
+   * - Rebuild tests (test_rebuild_saturated, test_rebuild_share,
+       test_rebuild_host_wins, test_rebuild_alert_write,
+       test_rebuild_second_kill, test_rebuild_refresh_limit,
+       test_rebuild_stale_ue, test_rebuild_page_policy,
+       test_rebuild_reset_mid)
+     - Each run joins the rebuilt channel, which then reads REBUILDING, but
+       the simulation stops 250 to 700 cycles after the join on the RTL
+       assertion IssueSlotMismatch of sf_rebuild_group. Before that the MRR
+       registers of the four other channels read zero after the rebuild init
+       list, although the specification keeps the last MRR value of each
+       channel and the list sends MRRs to the rebuilt channel only.
+   * - test_power_down
+     - Seed 13 found no power-down entry in one group within 1500 idle cycles
+       in its second round after the change of read retirement to
+       ``ca_window`` (rounds one, three and four entered it, and seed 14
+       passes). Not yet diagnosed.
+   * - test_read_latency
+     - RD to the first R beat takes 24 cycles where the latency table adds up
+       to 23 (see unloaded read latency above).
+   * - test_rw1_older_read
+     - In 32 attempts the older read never issued within ``ALERT_WINDOW``
+       after the failing write of its line, so the case was not reached. No
+       SLVERR and no wrong data were seen.
+   * - test_dr7_power_alerts
+     - CA-parity errors on PDE, PDX, SRE and SRX give 2464 DIMM violations:
+       PREab inside tXS after SRX, ACT and PREab to ranks in self-refresh or
+       power-down, and PDX or SRX to ranks not in that state. The power-state
+       rules are not built.
+   * - test_player_rewind, test_alert_random
+     - The init-list player rewind is not built (see above). MRWs dropped on
+       the alerting channel are not sent again, and test_alert_random reads
+       zero from the MRR registers after an alert during the boot list. Its
+       random phase also sees PDX to a rank not in power-down, and seed 69
+       counts one final RD more than host reads on three lines, on all five
+       channels. The latter may come from reads retiring one per cycle across both
+       groups rather than per group, which the specification leaves open.

@@ -59,22 +59,39 @@ test_dead_plus_device        each channel dead with one failed device in another
                              correct, only the dead channel killed.
 test_single_device_all       one failed device in turn in every device position of every channel.
                              Every read correct, CE counts per device and channel as expected.
-test_beyond_design           100,000 seeded trials of two unmarked failed devices in one channel
-                             with another channel dead. At least 99.9% flagged UE, misses printed.
+test_beyond_design           seeded trials through the ports of two unmarked failed devices (pattern,
+                             stuck at 0 or 1, random, one lane) in one channel with another channel
+                             dead (garbage, zeros, all ones, silence, stale data), killed by firmware
+                             in the second half. At least 99.9% return SLVERR, misses printed. The
+                             suite runs 20,000 trials, ``+TRIALS=100000`` the full count.
 test_never_written           reads of lines never written. SLVERR on both beats, UE logged.
 test_ue_irq                  lines made UE by injected faults. SLVERR, UE log entries, LINE_UE and the
                              UE interrupt.
+test_patrol_device           stored cells of one device flipped in some lines of both groups, found by
+                             patrol. Every visited line is written back once on every channel with
+                             the reference data, counters, ``DEV_CE`` and log entries (SOURCE 1) equal
+                             the reference model, host reads afterwards are clean, and a pass started
+                             by ``PATROL_CMD`` starts at the first line and counts no mismatch.
+test_scrub_source            a host read of a flipped line, its demand scrub and a patrol step. Log
+                             SOURCE 0, 2 and 1 in that order, and the demand scrub repairs the line.
 ============================ ==========================================================================
 
 Use case 2: a channel dies under load
 -------------------------------------
 
 ============================ ==========================================================================
+test_read_latency            unloaded reads with ``rd_lat`` 10 and the reset ``CA_WINDOW``, healthy and
+                             with a killed channel. AR to first R printed against the 28-cycle budget,
+                             RD to first R at most the latency table's figure, degraded at most 2
+                             cycles above healthy.
 test_kill_channel            random traffic, one channel killed mid-run by garbage data and in a
                              second run by a stuck alert. No error response.
 test_kill_throughput         saturated reads, one channel killed by firmware as garbage and in a
                              second run by a stuck alert. Throughput within 2% and unloaded read
                              latency within 2 cycles of the healthy run, both printed.
+test_demand_dead_channel     the same measurement with demand scrub on in both runs and a channel
+                             killed by firmware. ``DEMAND_QUEUED``, ``DEMAND_DROPPED`` and LINE_CE stay
+                             0, and throughput and latency against healthy are printed.
 test_stuck_alert_kill        one channel's alert sticks. The channel is killed at RETRY_LIMIT and
                              every request is answered without an error response.
 test_second_stuck_alert      one channel killed, then a second channel's alert sticks. The second
@@ -86,55 +103,95 @@ Use case 3: live rebuild
 ------------------------
 
 ============================ ==========================================================================
-test_rebuild_traffic         kill, replace and rebuild a channel under saturated random traffic with
-                             open, closed and adaptive page policy. No wrong data, zero DIMM
-                             violations, bank state equal on every channel in service, then a full
-                             patrol scrub finds no parity mismatch.
-test_rebuild_share           rebuild at shares 8, 32 and 64 under saturated traffic. Walk progress
-                             within 5% of ``SHARE / 256`` lines per cycle per group.
-test_rebuild_write_race      host writes timed to land before the walk read, between the walk read and
-                             its write-back decision, and after the write-back is queued. The host
-                             data always wins.
-test_rebuild_ue              rebuild over lines never written and lines made UE by a second failure.
-                             The walk completes, those lines stay UE until a host writes them, and
-                             written lines read back correctly.
-test_rebuild_alert           CA-parity and write-CRC alerts on walk reads and walk writes. The
-                             watermark never passes a line early and memory equals the reference.
-test_rebuild_second_kill     a second channel killed during the walk. Lines below the watermark read
-                             correctly, lines above it return SLVERR, never wrong data.
+test_rebuild_saturated       a channel killed, its DIMM replaced by one holding stale data, and rebuilt
+                             at SHARE 64 under saturated random traffic on all four ports over the
+                             walk's first lines. Every line the watermark passes holds a whole stripe,
+                             pool lines below it hold their data on all five channels and read back
+                             correctly, and a patrol pass started by ``PATROL_CMD`` finds no parity
+                             mismatch.
+test_rebuild_full            the same on the smallest population, run to the end of both walks and a
+                             whole patrol pass: REBUILD_DONE, HEALTHY, ``WALK_POS`` all ones,
+                             PATROL_MISMATCH equal to the lines never written (they hold poison),
+                             memory equal to the reference. About 21 million cycles, so it runs
+                             outside the suite.
+test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data bus) under saturated
+                             host traffic. Walk progress over 20,000 cycles within 5% of ``SHARE /
+                             256`` lines per cycle in each group, both figures printed. Each run ends
+                             with a firmware kill of the rebuilt channel, which stops the walk
+                             (REBUILD_BUSY clear, DONE clear, KILLED, ERR_REBUILD with DEV 1).
+test_rebuild_host_wins       host writes sent 0 to 47 cycles after a line's walk read appears on the
+                             PHY, so they land before or after the write-back decision. The newest
+                             host data is read back and stored on all five channels.
+test_rebuild_alert_write     write-CRC errors on walk writes, a third of them on the new DIMM, with no
+                             host writes while the walk runs. The watermark never passes a line that
+                             does not hold its whole stripe, and memory equals the reference.
+test_rebuild_second_kill     a second channel lost during the walk, by a stuck alert and then by
+                             garbage data with the bucket kill. REBUILD_BUSY clears with DONE clear,
+                             the rebuilt channel stays REBUILDING with a frozen watermark, lines below
+                             it read correctly and lines at or above it return SLVERR, even after a
+                             host rewrites them.
+test_rebuild_refresh_limit   SHARE 64 and saturated host traffic for 16 refresh intervals with
+                             POSTPONE_MAX 2 to 4, same-bank or all-bank refresh by seed. Refresh is
+                             postponed to within one of its limit, never past it, and the DIMMs see
+                             no violation.
+test_rebuild_stale_ue        lines whose burst on another channel is destroyed while the new DIMM
+                             holds their data from before the kill. They read SLVERR before and after
+                             the walk passes them, their stripe is rewritten as poison, and they read
+                             OKAY again after a host write.
+test_rebuild_page_policy     rebuild under saturated traffic with closed and then adaptive page
+                             policy. Every column command auto-precharges under the closed policy,
+                             the bank state of the rebuilt channel equals the others from its join,
+                             and the DIMMs see no violation.
+test_rebuild_reset_mid       ``CTRL.ENABLE`` cleared while the rebuild list plays (no join until it is
+                             set again) and in mid-walk (the watermark holds, then moves on), then a
+                             reset in mid-walk under traffic. After the reset every channel reads
+                             HEALTHY and the watermarks zero, firmware kills the channel again and a
+                             new rebuild starts from the first line.
 ============================ ==========================================================================
 
 Use case 4: row hammer
 ----------------------
 
 ============================ ==========================================================================
-test_hammer                  a few rows per bank hammered at thresholds drawn over the full register
-                             range. No DIMM RAA count passes RAA.MMT and no row passes
-                             HOT_ROW.THRESHOLD within a refresh window.
-test_hammer_alert            the same with CA-parity alerts injected on REF and RFM.
+test_row_hammer              two to four rows in four banks per group and twelve rows in a fifth bank
+                             hammered with closed-page reads, REFsb or REFab by seed, thresholds low
+                             enough to be reached (seeds 1 to 4) or drawn over the full field range
+                             (5 and 6), with CA-parity alerts on REF and RFM in half the seeds. No
+                             DIMM RAA count passes RAA.MMT and no row passes HOT_ROW.THRESHOLD
+                             within a refresh window. Seeds from 7 put HOT_ROW.THRESHOLD below
+                             RAA.MMT and hammer a single row in one bank.
 ============================ ==========================================================================
 
 Use case 5: every parameter set legal and fast
 ----------------------------------------------
 
 ============================ ==========================================================================
-test_random_params           random parameter sets over DDR5-4800 to 6400, 16 to 64 Gb, 1, 2 and 4
-                             ranks, both refresh modes, random maps, register values from the
-                             specification's formula plus random slack. Zero DIMM violations.
-test_seq_stream              sequential single-ID streams on all ports, reads, writes and a mix. At
-                             least 85% data-bus utilization.
-test_random_lines            random closed-page lines for 1, 2 and 4 ranks. At least 85% of the lesser
-                             of the activate bound and one line per group per cycle, both printed.
+test_random_params           one random legal set per seed: DDR5-4800 to 6400, 16, 24, 32 and 64 Gb,
+                             1, 2 and 4 ranks, bank-group, bank and row counts, permuted bit-select
+                             map with or without XOR hashing, every timing register from the
+                             specification's formula plus random slack, PHY latencies, refresh mode
+                             and row-hammer thresholds over their fields, page policy. Mixed random
+                             traffic with bad shapes. Zero DIMM violations, memory equal to the
+                             reference.
+test_seq_throughput          sequential single-ID streams on all ports, writes, reads and a mix. At
+                             least 85% data-bus utilization in each group.
+test_random_closed_page      random closed-page reads for 1, 2 and 4 ranks (by seed). At least 85%
+                             of the lesser of the activate bound and one line per group per cycle,
+                             both printed.
 test_dr3_write_stream        four-port sequential writes. At least 85% utilization.
-test_peak_mix                reads and writes on all ports at full rate. 204.8 GB/s of bus capacity
-                             in use.
+test_full_rate               every port reading and writing at full rate. Lines per cycle on the
+                             data buses against the peak of two (204.8 GB/s), at least 85% of it.
 test_random_all              constrained-random reads and writes on all ports against the reference
                              memory.
 test_page_policy             the same random traffic under open, closed and adaptive page policy.
 test_refresh_load            refresh under saturated traffic in both refresh modes. Zero violations and
                              no rank past its postpone limit.
-test_timing_commit           a shadow set committed under saturated traffic takes effect, zero
-                             violations across the switch.
+test_shadow_commit           a slower shadow set committed under saturated closed-page traffic, and
+                             the fast set committed back. TIMING_* read back, the shortest ACT to
+                             column spacing follows RCD each time, zero violations across the switch.
+test_refresh_postpone_limit  saturated row-hit reads at REFI 390 with POSTPONE_MAX 1, 4, 8 and 15 (by
+                             seed) in both refresh modes. The DIMM's refresh count never exceeds
+                             ``POSTPONE_MAX + 1``.
 ============================ ==========================================================================
 
 Use case 6: alert retry is exact
@@ -147,6 +204,10 @@ test_alert_retry             CA-parity and write-CRC alerts at random on every c
                              and the replay buffer neither drops nor duplicates a command (testbench
                              count of commands per queue entry). A read accepted before a write that
                              a retry returned gets old or new data, never SLVERR or a mix.
+test_patrol_alert            patrol over written lines with host writes to the same lines and random
+                             CA-parity and write-CRC alerts on patrol reads and writes. Memory equals
+                             the reference, PATROL_STEPS equals the lines visited, no line is
+                             reported corrected and every line reads back.
 test_alert_late_read         read data back well inside the alert window, a write to the same line
                              dropped by write-CRC on one channel. The read returns the new data.
 test_alert_killed_deadline   a short ``rd_lat_max`` with the latest legal CA-parity alert and a killed
@@ -156,7 +217,40 @@ test_power_alert             alerts on PDE, PDX, SRE and SRX. Resend to the aler
                              zero violations, memory equal to the reference.
 test_power_down              power-down entry after SCHED_PD.IDLE idle cycles and exit on traffic, data
                              intact.
+test_rw1_older_read          a read accepted before a write of its line but issued after it, with the
+                             write's CRC failing on one channel, healthy and with a killed channel. The
+                             read returns the old or the new line, never SLVERR.
+test_rw2_held_read           a write-CRC alert while a read held by a write of its line is followed by a
+                             younger read of another line. Both reads return their data.
+test_rw3_late_data           ``rd_lat`` at a ``RD_LAT_MAX`` of 40 with ``ALERT_WINDOW`` 12, CA-parity
+                             errors on RD and ACT and write-CRC errors. No orphan burst, no SLVERR.
+test_rw4_long_pulse          12-cycle alert pulses with ``CA_WINDOW`` 2 and ``RETRY_LIMIT`` 2. No kill,
+                             one log entry per alert, and a channel bucket set to one charge above the
+                             alert count kills only at the next alert.
+test_dr7_power_alerts        CA-parity errors on PDE, PDX, SRE and SRX. Zero DIMM violations, memory
+                             equal to the reference.
+test_player_rewind           CA-parity errors on MRWs in the middle of a two-rank init list. Every MRW
+                             of the list reaches every channel finally exactly once (replay check and
+                             the DIMM model's count of executed mode register writes).
+test_alert_random            CA-parity and write-CRC errors on MRW in the init list, RD, WR, REFsb, RFMsb,
+                             ACT, PRE and PDE, with low RFM thresholds. Memory equals the reference and
+                             the replay check passes.
+test_alert_recovery_timing   ``ALERT_WINDOW``, ``CA_WINDOW`` and ``RD_LAT_MAX`` at their floors (12, 2
+                             and 8) at DDR5-6400, errors on WR, ACT, RD, REFsb and RFMsb. Zero DIMM
+                             violations, including a PRE that meets a running tRFCsb or tRFMsb.
 ============================ ==========================================================================
+
+The replay check in the last eight tests works on the PHY stream of every
+channel in service. A command reaches a DIMM when the DIMM executes it and,
+for a WR, stores its data. The reach is final when no retry returns the
+command, which the check decides from the retirement table of the
+specification and the alert level of the unmasked channels. Every host write
+must reach every channel in service finally exactly once, every host read
+must give exactly one final RD of its line on each channel, a command dropped
+in a CA-parity block or a WR whose data failed its CRC must never be final,
+and the final REFsb commands of a rank must walk the bank indexes in order. A
+command whose verdict changes when its window is moved by one cycle counts
+either way.
 
 Host interface, reset and corner cases
 --------------------------------------
@@ -171,6 +265,9 @@ test_axi_shapes              every illegal shape (len, size, burst, alignment, p
                              DECERR beyond capacity, exclusive accesses. Beat counts, responses,
                              ``rlast`` and B order as specified, memory untouched.
 test_dr2_same_id             interleaved IDs over both groups. R in acceptance order per ID.
+test_enable_clear            ``CTRL.ENABLE`` cleared with reads and writes in flight, some writes
+                             sending their W beats only after the clear. No AR or AW accepted while
+                             clear, every accepted transfer completes, traffic resumes after ENABLE.
 test_dr1_w_withheld          a master withholds W beats of a write until an earlier read to the same
                              line returns. No hang within a cycle watchdog.
 test_outstanding             128 reads and 64 writes outstanding per port with R and B held back.
@@ -179,10 +276,16 @@ test_reset_mid               reset in mid-traffic, in mid-retry, in mid-rebuild 
                              an APB access and, after ENABLE, an AXI access in the first cycle
                              allowed. Readies low during reset and before ENABLE, PHY slots NOP, lines
                              written before the last idle read correctly.
-test_refresh_limit           refresh held off by a saturating rebuild at the postpone limit. No rank
-                             passes ``POSTPONE_MAX + 1`` owed refreshes.
 test_third_device            a third device fails in a channel whose marks are full. The channel is
                              rebuilt from parity and charged, never wrong data.
+test_third_device_patrol     the same third device found by patrol. Counters, ``DEV_CE`` and log
+                             entries equal the reference model, marks unchanged, never wrong data,
+                             and a pass started by ``PATROL_CMD`` counts every failing line in
+                             PATROL_MISMATCH.
+test_demand_cap              an unmarked failed device. One demand scrub per line through the
+                             16-line filter, at most ``DEMAND_CAP`` per 1024-cycle window in bursts
+                             of 48 reads, none at a cap of 0, and queued plus dropped equal to the
+                             requests.
 test_second_mark             a second device fails behind one mark. It takes the second mark and the
                              channel stays in service.
 test_two_marks_garbage       a channel with both marks used dies. Every line rebuilt from parity.
@@ -212,18 +315,22 @@ Design-review rows
 Row     Tests
 ======= ==========================================================================
 DR-1    test_dr1_w_withheld
-DR-2    test_dr2_same_id, sched_unit, test_seq_stream
-DR-3    test_dr3_write_stream, test_peak_mix
-DR-4    bank-state check in every top-level test, test_rebuild_traffic
-DR-5    sched_unit, test_random_lines
+DR-2    test_dr2_same_id, sched_unit, test_seq_throughput
+DR-3    test_dr3_write_stream, test_full_rate
+DR-4    bank-state check in every top-level test, test_rebuild_page_policy, test_rebuild_saturated
+DR-5    sched_unit, test_random_closed_page
 DR-6    test_dead_channel, test_dead_plus_device, ecc_unit
-DR-7    test_power_alert
-DR-8    sched_unit, test_hammer_alert, model issue_pipe
+DR-7    test_power_alert, test_dr7_power_alerts
+DR-8    sched_unit, test_row_hammer, model issue_pipe
 DR-9    test_rebuild_share
-DR-10   test_kill_throughput
-DR-11   regs_unit, sched_unit, test_timing_commit
+DR-10   test_kill_throughput, test_demand_dead_channel
+DR-11   regs_unit, sched_unit, test_shadow_commit
 DR-12   test_rebuild_second_kill
-R2-1    test_rebuild_ue, model replay_msgs
+RW-1    test_rw1_older_read
+RW-2    test_rw2_held_read
+RW-3    test_rw3_late_data
+RW-4    test_rw4_long_pulse
+R2-1    test_rebuild_stale_ue, model replay_msgs
 R2-2    test_alert_late_read, test_alert_killed_deadline, model replay_msgs
 R2-3    ecc_unit, test_dead_channel
 R2-4    test_second_mark
@@ -246,7 +353,7 @@ CE-1  replay_msgs  sf_align releases read data on arrival, before the read   tes
                    retires, and returns SLVERR for a good line
 CE-2  replay_msgs  a read passes a write that a retry returned and reads a   test_alert_retry
                    torn stripe
-CE-3  replay_msgs  a host write passes a queued walk write-back and the      test_rebuild_write_race
+CE-3  replay_msgs  a host write passes a queued walk write-back and the      test_rebuild_host_wins
                    poison write-back overwrites it
 CE-4  issue_pipe   REF reduces RAA at issue, the REF is dropped on one       test_hammer_alert
                    channel and an ACT takes that DIMM past RAA.MMT
