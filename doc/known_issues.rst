@@ -56,6 +56,19 @@ Not working as specified
        255), so it decoded clean. ``make test`` runs 20,000 trials (seed 1),
        which drew no such pair and flagged 99.94%.
 
+   * - Scrub write-back of a UE line
+     - The Scrub section says a scrub does not write back a UE line, but the
+       maintenance path writes every UE step back as poison, scrub and
+       rebuild steps alike. The line stays UE either way, and the scheduler
+       bench expects the poison write, so the two disagree only on the extra
+       write.
+   * - Beyond-design faults with fixed patterns
+     - Fixed error patterns of two devices give every codeword the same
+       syndrome (see the beyond-design row above). Mapping the bits of each
+       symbol differently per codeword would make a fixed pin pattern a
+       different symbol error in each codeword, but that changes the data
+       layout of the specification and has not been tried.
+
 Not yet verified or measured
 ============================
 
@@ -96,27 +109,42 @@ Not yet verified or measured
      - Tests that the test plan names but the test lists do not hold are not
        yet written.
    * - Formal proofs
-     - The SymbiYosys proofs (decoder corrects every single-symbol error, no
-       rebuild write overwrites a newer host write) are not yet written, and
-       the Makefile has no formal target.
+     - ``make formal`` holds one harness, the channel decoder fed by the
+       encoder, with one failed device in every codeword or two marked
+       devices. It runs as a bounded check of depth 5, which carries the
+       first input after reset through the three decoder stages, not as an
+       unbounded proof, because the induction step had not finished after
+       20 minutes. The proof that no
+       rebuild write overwrites a newer host write is not written, and the
+       formal target is not part of CI.
    * - Coverage
      - The 90% line and branch target is not yet measured, and the Makefile
        has no coverage target.
    * - Setup timing at 400 MHz
-     - The first ``make synth`` attempt on the flattened block ran out of
-       memory in Yosys. The second, unit by unit at the slow corner with
-       buffering and sizing before placement, misses in three units: worst
-       slack -418 ps in sf_align, -1195 ps in sf_raim and -300 ps in
-       sf_issue, while sf_csr and sf_rebuild meet. The remaining units had not
-       finished. Macro areas are not included in the cell area.
+     - ``make synth`` now maps every unit (about 5.0 million cells and
+       0.60 mm2 of logic plus 0.07 mm2 of macros before buffering), but the
+       linked block passed 9.5 GB in OpenROAD while still reading the
+       netlists, so the block has not been timed and no slack figure exists
+       for the current RTL. The two schedulers are 3.5 million of those
+       cells, which is a design problem of the 128-entry queue and its
+       compare matrices, not only of the flow. The last slack figures are
+       from the earlier unit-alone runs (sf_align -418 ps, sf_raim -1195 ps,
+       sf_issue -300 ps). Since then sf_raim was split over three stages and
+       sf_ras lost its long log and bucket chains, neither re-timed, and
+       sf_align and sf_issue were not pipelined. A next step is to time the
+       scheduler alone and link a timing model of it into the block.
    * - ``DEV_CE`` read timing
      - A window read now selects the ten counts of one group, rank and
        channel into a register in the request cycle and the device in the
        next, but the new path has not been timed in the ASAP7 flow.
    * - CI run time
-     - ``.ci/run`` took 23 minutes on an 8-core machine (about 100 CPU
-       minutes, so roughly an hour on two cores), above the ten-minute aim.
-       The scheduler bench build and the 30 planted-fault rebuilds dominate.
+     - Top-level runs are now parallel and the planted-fault benches build
+       without optimization. The run time of ``.ci/run`` on two cores was not
+       measured. The top-level testbench build alone takes about 16 minutes
+       of wall time on eight cores.
+   * - Planted faults
+     - The table holds 22 rows. Eight rows left it because their lines were
+       rewritten, and the draw of their replacements has not been made.
    * - Place and route
      - ``make pnr`` has not been run. Its script runs the stock flow unit by
        unit.
@@ -181,3 +209,43 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
        counts one final RD more than host reads on three lines, on all five
        channels. The latter may come from reads retiring one per cycle across both
        groups rather than per group, which the specification leaves open.
+
+Specification questions
+=======================
+
+These points came up while the tests were written. The tests take the
+reading given here until the specification settles them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Reading taken
+   * - Patrol over never-written lines
+     - Such a line is UE with every channel suspect, so each visit charges
+       the channel buckets and counts in ``PATROL_MISMATCH``. With
+       ``RAS_CTRL.AUTO_KILL`` set, patrol of unwritten memory can kill a
+       channel. The tests write the lines they scrub.
+   * - Log type of an unblamed line
+     - An unblamed line is also UE. The reference model logs it as
+       ``ERR_MISMATCH``.
+   * - Read retirement order
+     - Reads retire in issue order at most one per cycle. The replay check
+       takes this per group. test_alert_random seed 69 counts one final RD
+       more than host reads on three lines, which fits a limit across both
+       groups or a resent retired read.
+   * - Recovery PREab and refresh times
+     - The DIMM behaviour section makes a PRE to a closed bank legal, while
+       the alert retry makes the recovery PREab wait for running REFsb and
+       RFMsb times. The DIMM model checks the latter only in
+       test_alert_recovery_timing.
+   * - Refresh window and thresholds
+     - ``REF_WINDOW.REFS`` counts refreshes in the specification and REF
+       commands in the register table, which differ in same-bank mode. No
+       legal ranges are given for ``RAA.IMT``, ``RAA.MMT``,
+       ``HOT_ROW.THRESHOLD``, ``REF_WINDOW`` or ``POSTPONE_MAX``. The tests
+       draw ``IMT`` from 4 and ``MMT`` at least ``IMT``.
+   * - Clearing ``CTRL.ENABLE``
+     - The cycle from which the ports stop accepting is not given. The tests
+       check from the second cycle after the APB write completes.

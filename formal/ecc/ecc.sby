@@ -4,7 +4,7 @@ marks
 
 [options]
 mode bmc
-depth 6
+depth 5
 
 [engines]
 smtbmc bitwuzla

@@ -49,20 +49,31 @@ at 400 MHz on ASAP7 for DDR5-6400.
   early RFM.
 - Lockstep issue of a row and a column command per cycle to five channels,
   a 64-entry replay buffer and retry on CA-parity and write-CRC alerts.
+  Writes retire after the write-CRC window and every other command after the
+  shorter CA-parity window (`PHY_CA`), reads in issue order and never before
+  an unretired write of their line.
 - RS(10,8) over GF(2^8) per x4 device with an address key in the check
   symbols, one unknown device or two marked devices corrected per channel.
 - RAIM parity cross-check and reconstruction of a dead, missing or suspect
   channel.
 - Leaky buckets per device and channel, two marks per rank and channel,
   automatic marking, channel kill by bucket, stuck alert or firmware, RAS
-  counters, a 32-entry error log and a level interrupt.
+  counters, a 32-entry error log with the reader of each line, and a level
+  interrupt.
+- Patrol scrub at a programmed interval or as one full pass on command, and
+  demand scrub of lines that needed a correction in a channel in service,
+  through a recent-line filter and a rate cap.
+- Live rebuild of a replaced DIMM: isolation and init list to the new DIMM
+  under traffic, join with a refresh of every rank, a walk per group behind
+  a watermark at a programmed share of the data bus, host writes winning
+  over walk writes, and return to service.
 - APB register block with shadowed timing sets, every DRAM timing and the
   population as run-time registers, and an init-list player for firmware
   command lists.
 
-Patrol and demand scrub, the rebuild walk and the power-state alert rules are
-not built yet, so a replaced DIMM cannot be brought back into service. The
-Known issues document lists these and every other open item.
+The init-list player rewind after a retry and the power-state alert rules of
+the specification are not built yet. The Known issues document lists these
+and every other open item.
 
 ## Measured results
 
@@ -107,7 +118,7 @@ Prerequisites:
 
 - Verilator 5.052
 - slang
-- Yosys with `read_slang`
+- Yosys with `read_slang`, and SymbiYosys with bitwuzla for `make formal`
 - Python 3 with `galois` and `reedsolo`
 - rumur and a C compiler, for `make model`
 - OpenROAD flow scripts with the ASAP7 platform (`FLOW_HOME`), for `make synth`
@@ -120,14 +131,18 @@ Prerequisites:
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make mutants` | planted one-line RTL faults, each run against its test |
 | `make model` | Murphi models of alert replay and the rebuild watermark |
-| `make synth` | synthesis and timing on ASAP7, unit by unit |
+| `make formal` | SymbiYosys check of the channel decoder, and the same properties as SVA in Verilator |
+| `make beyond-design` | 100,000 beyond-design trials through the AXI ports |
+| `make synth` | every unit synthesized on ASAP7, then linked and timed as one block at the slow corner |
 | `make pnr` | place and route with the stock OpenROAD flow, unit by unit from one config and SDC |
 
-Both `make synth` and `make pnr` take the block one unit at a time, because
-the flattened whole block ran out of memory in a single Yosys run.
+`make synth` runs Yosys one unit at a time and OpenROAD on the linked block.
+`make pnr` still takes the block one unit at a time, because it is far above
+40,000 cells.
 
-CI runs `make ci`, which is `make lint elab test mutants`. Build output goes
-to `build/` (`BUILD=` moves it).
+CI runs `.ci/run`, which installs what it needs and runs `make ci`, that is
+`make lint elab test mutants`. Build output goes to `build/` (`BUILD=` moves
+it).
 
 ## Layout
 
@@ -137,6 +152,7 @@ to `build/` (`BUILD=` moves it).
 | `dv/` | top-level testbench (`tb/top`), PHY and DIMM models (`tb/phy`), unit benches (`unit/`), test lists (`tests/`), mutant table and waivers (`mutants/`) |
 | `doc/` | specification and design notes in reStructuredText, starting with the interface specification and the architecture |
 | `model/` | Murphi models |
+| `formal/` | SymbiYosys harnesses and their simulation benches |
 | `sw/` | register description, its generator and the C register header `sf_regs.h` |
 | `syn/` | synthesis script and SDC |
 | `scripts/` | table generators, test and mutant runners, elaboration and model scripts |
