@@ -184,6 +184,14 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
        registers of the four other channels read zero after the rebuild init
        list, although the specification keeps the last MRR value of each
        channel and the list sends MRRs to the rebuilt channel only.
+   * - regs_unit player_rewind
+     - The register bench loads a two-entry list and expects its first entry
+       on the player port within about 120 cycles. It sees no entry then, no
+       resend after the rewind pulse and no ``STATUS.INIT_DONE`` within 200
+       polls. The bench checks the earlier rewind rule (resend the current
+       entry), which the specification replaces with a rewind to the first
+       unretired entry, but the missing first entry is not explained by
+       that. Not yet diagnosed.
    * - test_power_down
      - Seed 13 found no power-down entry in one group within 1500 idle cycles
        in its second round after the change of read retirement to

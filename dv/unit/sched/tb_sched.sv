@@ -134,6 +134,9 @@ module tb_sched;
     .close_ok_o          (close_ok),
     .quiesce_req_i       (quiesce_req),
     .quiesce_ack_o       (quiesce_ack),
+    .join_i              (1'b0),
+    .join_refresh_i      (1'b0),
+    .join_refresh_done_o (),
     .idle_o              (idle)
   );
 
