@@ -178,12 +178,18 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
        test_rebuild_second_kill, test_rebuild_refresh_limit,
        test_rebuild_stale_ue, test_rebuild_page_policy,
        test_rebuild_reset_mid)
-     - Each run joins the rebuilt channel, which then reads REBUILDING, but
-       the simulation stops 250 to 700 cycles after the join on the RTL
-       assertion IssueSlotMismatch of sf_rebuild_group. Before that the MRR
-       registers of the four other channels read zero after the rebuild init
-       list, although the specification keeps the last MRR value of each
-       channel and the list sends MRRs to the rebuilt channel only.
+     - The walk now runs after the join (4,444 lines passed in the saturated
+       run, and a patrol pass afterwards found no parity mismatch), but
+       the runs then stop on the walk assertion WalkWithoutRebuilding (the
+       second-kill run on WalkHeld of the maintenance merge, the page-policy
+       run in a simulator crash). Seeds 71, 74 and 83 first count two or
+       three lines behind the watermark whose data differ from the
+       reference. Not yet diagnosed, so rebuild is not fit for use.
+   * - test_patrol_device
+     - At the end of the test ``STATUS.GROUP_IDLE`` of group 1 stays clear
+       for 20,000 register reads. The test passed on an earlier build of the
+       scrub RTL, before the rebuild and scheduler changes that followed.
+       Not yet diagnosed.
    * - regs_unit player_rewind
      - The register bench loads a two-entry list and expects its first entry
        on the player port within about 120 cycles. It sees no entry then, no
@@ -192,11 +198,6 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
        entry), which the specification replaces with a rewind to the first
        unretired entry, but the missing first entry is not explained by
        that. Not yet diagnosed.
-   * - test_power_down
-     - Seed 13 found no power-down entry in one group within 1500 idle cycles
-       in its second round after the change of read retirement to
-       ``ca_window`` (rounds one, three and four entered it, and seed 14
-       passes). Not yet diagnosed.
    * - test_read_latency
      - RD to the first R beat takes 24 cycles where the latency table adds up
        to 23 (see unloaded read latency above).

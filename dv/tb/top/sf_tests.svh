@@ -516,8 +516,15 @@ class test_power_down extends sf_test_base;
     for (int round = 0; round < 4; round++) begin
       env.stats_clear();
       env.wait_cycles(1500);
-      if (env.row_ops[0][ROW_PDE] == 0 || env.row_ops[1][ROW_PDE] == 0)
-        sf_tb_report::error($sformatf("round %0d: no power-down entry after 1500 idle cycles", round));
+      // A group that went idle early may have entered power-down before the window
+      for (int g = 0; g < 2; g++) begin
+        bit asleep = 1'b0;
+        foreach (env.phy[0].dimm[g].power[r])
+          if (env.phy[0].dimm[g].power[r] == sf_dimm_model::PowerDown) asleep = 1'b1;
+        if (env.row_ops[g][ROW_PDE] == 0 && !asleep)
+          sf_tb_report::error($sformatf("round %0d: group %0d not in power-down after 1500 idle cycles",
+                                        round, g));
+      end
       traffic(40);
       env.drain();
       if (env.row_ops[0][ROW_PDX] == 0 && env.row_ops[1][ROW_PDX] == 0)
