@@ -54,7 +54,7 @@ Not working as specified
        rebuilt from it. The other 41 had the dead channel returning another
        line's data whose address key equals the read line's (one chance in
        255), so it decoded clean. ``make test`` runs 20,000 trials (seed 1),
-       which drew no such pair and flagged 99.94%.
+       which flagged 99.985%.
 
    * - Scrub write-back of a UE line
      - The Scrub section says a scrub does not write back a UE line, but the
@@ -163,16 +163,18 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - Test
      - Reason
    * - test_seq_throughput
-     - Sequential writes reach 100.0% and reads 98.4% data-bus utilization,
-       but the mix of two ports reading and two writing reaches 79.7% in each
+     - Sequential writes reach 100.0% and reads 98.7% data-bus utilization,
+       but the mix of two ports reading and two writing reaches 79.8% in each
        group against the 85% target. Every port then has to run at its own
        peak at once, and read-write turnarounds take the rest. With every port
-       reading and writing (test_full_rate) the buses reach 97.5%.
+       reading and writing (test_full_rate) the buses reach 98.4%. One
+       attempt so far.
    * - test_random_closed_page
-     - Random closed-page reads reach 84.5% of the bound of one line per
-       group per cycle with one rank (0.886 and 0.805 lines per cycle in groups
-       0 and 1) and 84.7% with four ranks (0.867 and 0.827), against 85%. Two
-       ranks reach 85.3%.
+     - Random closed-page reads reach 85.5% of the bound of one line per
+       group per cycle with one rank and 86.1% with two, but 84.3% with four
+       ranks (0.859 and 0.828 lines per cycle in groups 0 and 1), against 85%.
+       Group 1 is lower in every run. The scheduler alone reaches 96% and
+       more (sched_unit). One attempt so far.
    * - Rebuild tests (test_rebuild_saturated, test_rebuild_share,
        test_rebuild_host_wins, test_rebuild_alert_write,
        test_rebuild_second_kill, test_rebuild_refresh_limit,

@@ -77,40 +77,39 @@ and every other open item.
 
 ## Measured results
 
-All figures are from the current tree. Top-level runs use DDR5-6400 with
-16 Gb devices.
+Every figure below comes from one `.ci/run` of the current tree on an
+eight-core machine, except where the last column names another target.
+Top-level runs use DDR5-6400 with 16 Gb devices unless the test draws a
+parameter set.
 
 | Result | Target | Value | Measured by |
 |---|---|---|---|
-| Sequential single-ID read stream, data-bus use per group | at least 85% | 95.0% | `make test` (test_dr2_same_id) |
-| Sequential read and write streams, scheduler alone | at least 85% | 96.6% and 96.2% | `make test` (sched_unit) |
-| Four-port write stream, lines per cycle per group | at least 0.85 | 1.00 | `make test` (test_dr3_write_stream) |
-| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 95.7%, 97.3% and 95.6% | `make test` (sched_unit) |
-| Mixed reads and writes on all ports at full rate | 204.8 GB/s | not yet measured | |
-| Degraded throughput against healthy, saturated reads | within 2% | 103.0% (garbage channel killed by firmware), 102.4% (stuck alert) | `make test` (test_kill_throughput) |
-| Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (median 50 in both) | `make test` (test_kill_throughput) |
-| Unloaded read latency, AR to first R beat | about 28 cycles (architecture budget) | 50 to 57 cycles, missed | `make test` (test_kill_throughput, test_kill_channel) |
-| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 399,996 of 400,000 (99.999%), misses printed, decoder and RAIM stage only | `make test` (ecc_unit) |
-| DIMM model timing violations, top level | zero | zero in every run | `make test` |
-| DIMM model timing violations, random parameter sets at top level | zero | not yet measured | |
-| Rebuild progress against programmed share | within 5% | not built | |
-| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | missed: sf_align -418 ps, sf_raim -1195 ps, sf_issue -300 ps; sf_csr and sf_rebuild meet; other units not finished | `make synth` |
+| Sequential single-ID read stream, data-bus use per group | at least 85% | 94.5% | `make test` (test_dr2_same_id) |
+| Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.7%, 100.0% and 79.8%, mix missed | `make test` (test_seq_throughput) |
+| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 85.5%, 86.1% and 84.3%, four ranks missed | `make test` (test_random_closed_page) |
+| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 96.9%, 97.3% and 96.3% | `make test` (sched_unit) |
+| All four ports reading and writing at full rate | 2.0 lines per cycle (204.8 GB/s) | 1.968 lines per cycle on the data buses (98.4%) | `make test` (test_full_rate) |
+| Degraded throughput against healthy, saturated reads | within 2% | 104.8% (garbage channel killed), 104.9% (stuck alert), 102.6% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (median 43 in both) | `make test` (test_kill_throughput) |
+| Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles (architecture budget) | 39 cycles, missed | `make test` (test_read_latency) |
+| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.831% of 100,000 through the ports (seed 91), missed; 99.985% of the 20,000 in `make test`; 99.999% of 400,000 at the decoder and RAIM stage | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
+| RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
+| Rebuild progress against programmed share | within 5% | within 0.1% at shares 13, 32 and 64 in the rebuild bench; not measured through the ports, where the rebuild tests fail | `make test` (rebuild_unit) |
+| Worst setup slack at 400 MHz, slow corner | no negative slack | not measured, the linked block did not fit in OpenROAD's memory | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | not yet run | `make pnr` |
-
-The four beyond-design misses each returned correct data. The latency miss
-comes from sf_align releasing a stripe only after its read has retired
-(with `alert_window` at 24 this adds about 26 cycles), and the Known issues
-document carries it.
 
 | Check | Result |
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | 32 runs of 26 top-level tests pass, and every unit bench passes (ecc_unit 8, sched_unit 20, host_unit 4, issue_unit 11, regs_unit 14, dimm_unit 57 tests) |
-| `make model` | replay_msgs (829,120 states, about 40 s) and issue_pipe (6,536 states, about 10 s) pass |
-| `make mutants` | 28 of 30 killed, 2 waived with reasons |
+| `make test` | in that run 178 runs passed and 25 failed: the rebuild tests, player rewind in the top level and the register bench, DR-7 power-state alerts, read latency, RW-1 not reached, the sequential mix, four-rank closed page, test_patrol_device and test_power_down, every one a listed known issue except test_patrol_device, which was listed afterwards. The power-down check has been corrected since and passes |
+| `make mutants` | see the Known issues document; the table holds 22 rows |
+| `make model` | replay_msgs (979,288 states) and issue_pipe (4,147 states) pass |
+| `make formal` | decoder check of depth 5 passes for one failed device and for two marked devices, and its SVA form passes in Verilator |
 
-The top-level build takes about five minutes.
+The top-level testbench build takes about 13 minutes on eight cores, and the
+whole `.ci/run` about 22 minutes without the planted faults.
 
 ## Running
 
