@@ -865,6 +865,7 @@ module sf_sched
   logic                 join_cmd_q;
   logic                 join_awake;
   logic [RankWidth-1:0] join_rank;
+  logic [ MaxRanks-1:0] join_ready_q;
   logic                 join_ready;
   logic                 join_send;
 
@@ -883,8 +884,19 @@ module sf_sched
   end
 
   assign join_awake = (present_ranks & ~rank_self_refresh_o & ~rank_active) == '0;
-  assign join_ready = all_closed[join_rank] && all_act_ok[join_rank] && any_ok[join_rank]
-                   && ref_ok[join_rank];
+
+  // The bank summaries qualify a pick in the next cycle, but a join send lands in row_q like a
+  // pick made now, so we register them as the rank controller does. Under the quiesce nothing
+  // else is picked in the two cycles that this view has not seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_ready_q <= '0;
+    end else begin
+      join_ready_q <= all_closed & all_act_ok & any_ok & ref_ok;
+    end
+  end
+
+  assign join_ready = join_ready_q[join_rank];
   assign join_send = join_refresh_i && join_seen_q && quiesce_ack_q && join_owed_q != '0
                   && join_gap_q == '0 && !pick_stop_i && !stall_q && join_ready;
 
