@@ -179,7 +179,20 @@ def run_test(copy, test, build):
         return "no result", log
     if summary and int(summary.group(2)) == 0:
         return "no result", log
+    # A case that already fails without the fault, as a listed known issue, kills nothing
+    failed = re.findall(r"^FAIL:? +(\S+)", log, re.M)
+    known = known_failures()
+    if failed and all(f"{test}/{name}" in known for name in failed):
+        return "survived", log
     return "killed", log
+
+
+def known_failures():
+    path = ROOT / "dv" / "tests" / "known_issues.txt"
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
 
 
 def run(args):
