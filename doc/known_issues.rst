@@ -144,7 +144,10 @@ Not yet verified or measured
        of wall time on eight cores.
    * - Planted faults
      - The table holds 22 rows. Eight rows left it because their lines were
-       rewritten, and the draw of their replacements has not been made.
+       rewritten, and the draw of their replacements has not been made. The
+       rebuild unit's rows 23 and 28 are not run, because its own tests do
+       not pass yet, and row 23 was caught only by the register bench's
+       failing player rewind case.
    * - Place and route
      - ``make pnr`` has not been run. Its script runs the stock flow unit by
        unit.

@@ -104,7 +104,7 @@ parameter set.
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
 | `make test` | in that run 178 runs passed and 25 failed: the rebuild tests, player rewind in the top level and the register bench, DR-7 power-state alerts, read latency, RW-1 not reached, the sequential mix, four-rank closed page, test_patrol_device and test_power_down, every one a listed known issue except test_patrol_device, which was listed afterwards. The power-down check has been corrected since and passes |
-| `make mutants` | see the Known issues document; the table holds 22 rows |
+| `make mutants` | 20 rows run, 18 killed and 2 waived with reasons; the rebuild unit's two rows wait until its own tests pass, and eight rows left the table when their lines were rewritten |
 | `make model` | replay_msgs (979,288 states) and issue_pipe (4,147 states) pass |
 | `make formal` | decoder check of depth 5 passes for one failed device and for two marked devices, and its SVA form passes in Verilator |
 
