@@ -122,20 +122,11 @@ module sf_issue_read_order
   logic [LineSlots-1:0]    reversed;
   logic [LineSlots-1:0]    start_mask;
   logic [LineIdxWidth-1:0] start_pos;
-  logic [LineSlots-1:0]    upper;
+  logic                    first_valid;
   logic [LineSlots-1:0]    first;
   logic [LineIdxWidth-1:0] first_pos;
   logic [LineIdxWidth-1:0] youngest_slot;
   logic [LineIdxWidth-1:0] distance_less_one;
-
-  function automatic logic [LineSlots-1:0] lowest(input logic [LineSlots-1:0] req);
-    logic [LineSlots-1:0] below;
-    below = req << 1;
-    for (int unsigned shift = 1; shift < LineSlots; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return req & ~below;
-  endfunction
 
   always_comb begin
     for (int unsigned j = 0; j < LineSlots; j++) begin
@@ -145,17 +136,20 @@ module sf_issue_read_order
 
   assign start_pos = ~(s1_read_q.stamp[LineIdxWidth-1:0] - 1'b1);
   assign start_mask = {LineSlots{1'b1}} << start_pos;
-  assign upper = reversed & start_mask;
-  assign first = (|upper) ? lowest(upper) : lowest(reversed);
 
-  always_comb begin
-    first_pos = '0;
-    for (int unsigned j = 0; j < LineSlots; j++) begin
-      if (first[j]) begin
-        first_pos = first_pos | LineIdxWidth'(j);
-      end
-    end
-  end
+  sf_sched_ffs #(
+      .N(LineSlots)
+  ) u_first (
+      .req_i       (reversed),
+      .start_mask_i(start_mask),
+      .valid_o     (first_valid),
+      .onehot_o    (first),
+      .idx_o       (first_pos)
+  );
+
+  // Only the index of the youngest match is used
+  logic unused_first;
+  assign unused_first = ^{first_valid, first};
 
   assign youngest_slot = ~first_pos;
   assign distance_less_one = s1_read_q.stamp[LineIdxWidth-1:0] - youngest_slot - 1'b1;
