@@ -681,7 +681,7 @@ column) is therefore held until that write retires, whichever of the two was
 enqueued first. Otherwise the read could deliver a mix of the old and new
 line when the write fails on one channel.
 
-Reads (RD and MRR, from the scheduler or the init-list player) retire in the
+Reads of a group (RD and MRR, from its scheduler or the init-list player) retire in the
 order they appeared on the PHY, at most one per cycle, so a read held by a
 write also holds every later read. Retirement of reads, of writes and of the
 other commands is otherwise independent, so up to three commands can retire

@@ -525,4 +525,27 @@ package sf_pkg;
     return pos;
   endfunction
 
+  // Populated bits of a walk position
+  function automatic walk_pos_t walk_used(input pop_cfg_t pop);
+    walk_pos_t used;
+    used.rank = {pop.two_dimms && pop.two_ranks, pop.two_dimms || pop.two_ranks};
+    used.row  = ~({RowWidth{1'b1}} << pop.row_bits);
+    used.col  = '1;
+    used.bank = ~({BankWidth{1'b1}} << pop.bank_log2);
+    used.bg   = ~({BgWidth{1'b1}} << pop.bg_log2);
+    return used;
+  endfunction
+
+  // Next line in walk order, bank group fastest. Unused bits are set before the add, so the
+  // carry runs through them.
+  function automatic walk_pos_t walk_next(input walk_pos_t pos, input walk_pos_t used);
+    logic [$bits(walk_pos_t)-1:0] value;
+    value = ($bits(walk_pos_t))'(pos | ~used) + 1'b1;
+    return walk_pos_t'(value & ($bits(walk_pos_t))'(used));
+  endfunction
+
+  function automatic logic walk_last(input walk_pos_t pos, input walk_pos_t used);
+    return &(pos | ~used);
+  endfunction
+
 endpackage
