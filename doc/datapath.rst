@@ -238,14 +238,16 @@ Run                           Result
 ============================= ================================================
 Vectors                       253 encoder lines and 5606 stripes, no mismatch
 Reset with lines in flight    no output afterwards
-Beyond-design trials          399996 of 400000 flagged UE (99.999%), no
-                              wrong data
-Run time                      2509 s on an eight-core machine shared with
-                              several other builds (a load of about 35),
-                              against 105 s on a quieter machine
+Beyond-design trials          40000 of 40000 flagged UE (100.000%), run with
+                              ``ECC_TRIALS=40000``
+Run time                      323 s on an eight-core machine shared with
+                              several other builds
 ============================= ================================================
 
-Each of the four trials not flagged had a stuck lane that matched the data in
-all eight codewords, so only one device was wrong and the line came back
-correct. The trial count is set by ``ECC_TRIALS`` (400,000 by default). The
-100,000-trial target itself is measured at top level.
+The faults of the trials act on the pins, so a stuck lane is the same pin in
+every codeword and reaches each codeword's symbol rotated by a different
+amount (see Data layout in the specification). With the earlier unrotated
+layout, 399,996 of 400,000 trials were flagged, and each of the four that were
+not had a stuck lane that matched the data in all eight codewords. The trial
+count is set by ``ECC_TRIALS`` (400,000 by default). The 100,000-trial target
+itself is measured at top level.

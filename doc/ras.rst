@@ -83,9 +83,13 @@ Error log
 The log is a 32-entry FIFO that takes two entries per cycle. The sources of a
 cycle are taken in the order group 0 decode, group 1 decode, kills, second
 channels, marks, alert retry, orphans of group 0, orphans of group 1, rebuild
-end. Each source finds out whether it is the first or second to push from the
-pushes below it alone, and the lost events are summed in an adder tree, so the
-arbitration has no chain across the nine sources. A source
+end. We register every source's push, event count and entry at the input of
+sf_ras_log, so the arbitration, the lost-event sum and the entry write start
+from flops. A decode event therefore reaches the log in the second cycle
+after sf_ras registers it, and a mark or kill in the cycle after the one in
+which it takes effect. Each source finds out whether it is the first or second
+to push from the pushes below it alone, and the lost events are summed in an
+adder tree, so the arbitration has no chain across the nine sources. A source
 that stands for several events of one cycle (two kills, say) writes one entry
 for the first. Every event without an entry, because the log is full, because
 it is the third or later of its cycle or because its source already wrote
@@ -97,8 +101,8 @@ logged. Firmware reads the head in
 ================ =================== ==============================================
 Event            TYPE                CHAN and DEV
 ================ =================== ==============================================
-UE line          ``ERR_UE``          lowest suspect channel and its ``corr_dev``
 unblamed line    ``ERR_MISMATCH``    zero
+other UE line    ``ERR_UE``          lowest suspect channel and its ``corr_dev``
 other line       ``ERR_CE``          lowest channel that makes the line noteworthy,
                                      its device when a single one is named, else 15
 kill             ``ERR_CHAN_KILL``   lowest killed channel
@@ -109,7 +113,9 @@ orphan burst     ``ERR_ORPHAN_DATA`` group and lowest channel
 rebuild end      ``ERR_REBUILD``     rebuilt channel, DEV 0 completed, 1 stopped
 ================ =================== ==============================================
 
-Line entries take SOURCE from the decode event, which the RAIM stage derives
+An unblamed line is always UE too, so the log checks ``unblamed`` before
+``ue``. Line entries take SOURCE from the decode event, which the RAIM stage
+derives
 from the read's tag (host, patrol, demand or rebuild). The rebuild end comes
 from sf_rebuild as a one-cycle ``rebuild_end_t`` on ``rebuild_end_i``.
 
@@ -117,11 +123,18 @@ Channel state and marks
 =======================
 
 ``chan_state_o`` comes straight from flops. Three sources change it, applied
-in this order so that the later one wins on the same channel: a ``CHAN_CMD``
-write, a policy kill, and ``rb_set_*`` from the rebuild unit. ``CHAN_CMD``
-accepts KILLED at any time and HEALTHY only while ``CTRL.ENABLE`` is clear
-(the register block drops the write otherwise), and ignores ISOLATED and
-REBUILDING.
+in this order: a ``CHAN_CMD`` write, a kill, and ``rb_set_*`` from the rebuild
+unit. ``CHAN_CMD`` accepts KILLED at any time and HEALTHY only while
+``CTRL.ENABLE`` is clear (the register block drops the write otherwise), and
+ignores ISOLATED and REBUILDING.
+
+The rebuild unit always wins when it isolates a channel or returns it to
+KILLED. It moves a channel into service only from the state it expects, so a
+join (REBUILDING) needs the channel still ISOLATED and the rebuild end
+(HEALTHY) needs it still REBUILDING after the firmware write and the kills of
+that cycle. Without this, a stuck-alert kill of c in the cycle of the rebuild
+end would be overwritten and c would return to service. The assertion
+``KillStands`` checks that every kill takes effect.
 
 A stuck alert (``alert_stuck`` rising) kills its channel whatever the other
 channels do, and ``IRQ_STATUS.CHAN_KILL`` is set for every kill.
@@ -167,9 +180,10 @@ the step's kind and feed the counters and the count of patrol steps in flight.
 Patrol
 ------
 
-sf_ras_patrol holds a group's position as a ``walk_pos_t`` and increments it
-with bank group fastest, wrapping each field at the populated maximum, which
-we register from POP so the increment only compares. A 16-bit timer counts
+sf_ras_patrol holds a group's position as a ``walk_pos_t`` and steps it with
+the package functions ``walk_next`` and ``walk_last``, the same walk order as
+the rebuild walk. The mask of used coordinate bits (``walk_used`` of POP) is
+registered, so a step is one masked add. A 16-bit timer counts
 the cycles since the last patrol step was accepted, and a step is offered once
 it reaches ``RAS_PATROL.INTERVAL``. In the cycle of an acceptance the timer
 still holds the old count, so only an interval of 0 or 1 offers again in that
@@ -197,6 +211,11 @@ because the new DIMM's content fails the address key and the channel is
 rebuilt as suspect rather than blamed. sf_raim gives the same flag with every
 maintenance line (``mdb_wr_mismatch_o``), for the maintenance path to report
 in ``mnt_done_t.mismatch``.
+
+Patrol visits every populated line, written or not, because the block keeps
+no record of written lines. What that means for never-written lines, and how
+firmware gets both groups idle while a pass runs, is given in the Patrol
+section of the specification.
 
 Demand scrub
 ------------
@@ -232,10 +251,22 @@ saturating and take up to two events per cycle, one per group.
 Timing
 ======
 
-The deepest logic in sf_ras is the device bucket update, the error log
-arbitration and the ``DEV_CE`` read. A bucket update is a 40:1 read, an
+The deepest logic in sf_ras is the device bucket update, the mark table, the
+error log and the ``DEV_CE`` read. A bucket update is a 40:1 read, an
 increment and a compare, then the write-back. We register the threshold
 minus one, so the compare (level at least threshold minus one) runs beside
-the increment instead of after it. The log and the ``DEV_CE`` read are
-arranged as described above. None of these units has been timed on its own
-in the ASAP7 flow since these changes.
+the increment instead of after it.
+
+The mark table decides every bucket on its own. The ten buckets of a cycle
+(two groups, five channels) each pick their mark set by rank, and the first
+taken mark is found with the same below-mask trick as the log, so the count
+and the first entry have no chain across buckets. The kill policy is built
+the same way. A bucket kills when it is a candidate, no other channel is
+down and no lower channel is a candidate, and every other candidate becomes
+a second channel.
+
+With these changes and the registered log inputs, sf_ras timed alone in the
+ASAP7 flow (slow corner, unplaced, register to register) meets 400 MHz with
+712 ps of slack. Before them the worst path ran from a device bucket through
+the serial mark loop and the log arbitration into the log entries, at
+-2027 ps.

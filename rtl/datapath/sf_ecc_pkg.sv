@@ -59,10 +59,14 @@ package sf_ecc_pkg;
     DEC_TWO_MARKS = 2'd2
   } dec_mode_e;
 
-  // Symbol bit j of device d in codeword w sits on beat 2w + j/4, lane 4d + j%4
+  // Symbol bit j of device d in codeword w drives pin bit p = (j + w) mod 8, which sits on
+  // beat 2w + p/4, lane 4d + p%4. The rotation turns a fixed pin pattern into a different
+  // symbol error in each codeword.
   function automatic int unsigned burst_bit(input int unsigned w, input int unsigned d,
                                             input int unsigned j);
-    return BeatWidth * (2 * w + j / SymbolLanes) + SymbolLanes * d + j % SymbolLanes;
+    int unsigned pin;
+    pin = (j + w) % SymbolWidth;
+    return BeatWidth * (2 * w + pin / SymbolLanes) + SymbolLanes * d + pin % SymbolLanes;
   endfunction
 
   function automatic burst_cw_t burst_to_cw(input logic [BurstWidth-1:0] burst);

@@ -388,12 +388,13 @@ module sf_ras
       log_entry[g].addr   = event_q[g].addr;
       log_entry[g].group  = 1'(g);
       log_entry[g].source = event_q[g].source;
-      if (event_q[g].ue) begin
+      // An unblamed line is UE as well and is logged as the mismatch
+      if (event_q[g].unblamed) begin
+        log_entry[g].kind = ERR_MISMATCH;
+      end else if (event_q[g].ue) begin
         log_entry[g].kind = ERR_UE;
         log_entry[g].chan = lowest(event_q[g].suspect);
         log_entry[g].dev  = event_q[g].corr_dev[lowest(event_q[g].suspect)];
-      end else if (event_q[g].unblamed) begin
-        log_entry[g].kind = ERR_MISMATCH;
       end else begin
         // The device is named only when a single one is; otherwise 15
         log_entry[g].kind = ERR_CE;

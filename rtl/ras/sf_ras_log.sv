@@ -23,12 +23,32 @@ module sf_ras_log
 
   localparam int unsigned LostWidth = EventWidth + unsigned'($clog2(NumLogSources));
 
-  log_entry_t [ErrorLogDepth-1:0] entry_q;
-  logic       [  LogIdxWidth-1:0] rd_ptr_q;
-  logic       [  LogIdxWidth-1:0] wr_ptr_q;
-  logic       [LogCountWidth-1:0] count_q;
-  logic       [             15:0] overflow_q;
-  logic                           dropped_q;
+  log_entry_t [ErrorLogDepth-1:0]                 entry_q;
+  logic       [  LogIdxWidth-1:0]                 rd_ptr_q;
+  logic       [  LogIdxWidth-1:0]                 wr_ptr_q;
+  logic       [LogCountWidth-1:0]                 count_q;
+  logic       [             15:0]                 overflow_q;
+  logic                                           dropped_q;
+
+  // Sources are registered first, so the arbitration, the lost-event sum and the entry
+  // writes all start from flops
+  logic       [NumLogSources-1:0]                 push_q;
+  logic       [NumLogSources-1:0][EventWidth-1:0] events_q;
+  log_entry_t [NumLogSources-1:0]                 source_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q   <= '0;
+      events_q <= '0;
+    end else begin
+      push_q   <= push_i;
+      events_q <= events_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    source_q <= entry_i;
+  end
 
   logic                           pop;
   logic       [LogCountWidth-1:0] room;
@@ -53,17 +73,17 @@ module sf_ras_log
   always_comb begin
     for (int unsigned s = 0; s < NumLogSources; s++) begin
       logic [NumLogSources-1:0] below;
-      below     = push_i & ~({NumLogSources{1'b1}} << s);
-      first[s]  = push_i[s] && below == '0;
-      second[s] = push_i[s] && below != '0 && (below & (below - 1'b1)) == '0;
+      below     = push_q & ~({NumLogSources{1'b1}} << s);
+      first[s]  = push_q[s] && below == '0;
+      second[s] = push_q[s] && below != '0 && (below & (below - 1'b1)) == '0;
     end
     pushes = first != '0 ? (second != '0 ? 2'd2 : 2'd1) : 2'd0;
     accepted = (pushes < limit) ? pushes : limit;
 
     write_entry = '0;
     for (int unsigned s = 0; s < NumLogSources; s++) begin
-      if (first[s]) write_entry[0] |= entry_i[s];
-      if (second[s]) write_entry[1] |= entry_i[s];
+      if (first[s]) write_entry[0] |= source_q[s];
+      if (second[s]) write_entry[1] |= source_q[s];
     end
   end
 
@@ -76,7 +96,7 @@ module sf_ras_log
   always_comb begin
     leaf = '0;
     for (int unsigned s = 0; s < NumLogSources; s++) begin
-      leaf[s] = push_i[s] ? LostWidth'(events_i[s]) : '0;
+      leaf[s] = push_q[s] ? LostWidth'(events_q[s]) : '0;
     end
     for (int unsigned i = 0; i < 8; i++) level1[i] = leaf[2*i] + leaf[2*i+1];
     for (int unsigned i = 0; i < 4; i++) level2[i] = level1[2*i] + level1[2*i+1];

@@ -35,44 +35,86 @@ module sf_ras_mark
     output logic [ RankWidth-1:0] taken_rank_o
 );
 
+  localparam int unsigned NumBuckets = NumGroups * NumChannels;
+  localparam int unsigned GroupCountWidth = $clog2(NumChannels + 1);
+
   mark_t [NumMarkSets-1:0][1:0] mark_q, mark_d;
 
+  // Mark set of each bucket at its rank, and whether it takes a mark. Every bucket is
+  // decided on its own and the first one is found without a chain, to keep the path from
+  // the buckets to the log and the interrupt short.
+  mark_t [ NumGroups-1:0][    NumChannels-1:0][1:0] current;
+  logic  [NumBuckets-1:0]                           take;
+  logic  [NumBuckets-1:0]                           first;
+  logic  [ NumGroups-1:0][GroupCountWidth-1:0]      group_count;
+
   always_comb begin
-    mark_d        = mark_q;
-    full_o        = '0;
-    taken_o       = 1'b0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        current[g][c] = '0;
+        for (int unsigned r = 0; r < MaxRanks; r++) begin
+          if (over_rank_i[g] == RankWidth'(r)) begin
+            current[g][c] = mark_q[(g*MaxRanks+r)*NumChannels+c];
+          end
+        end
+        full_o[g][c] = auto_mark_i && over_i[g][c] && current[g][c][0].valid
+                    && current[g][c][1].valid;
+        take[g*NumChannels+c] = auto_mark_i && over_i[g][c]
+                             && !(current[g][c][0].valid && current[g][c][1].valid);
+      end
+    end
+
+    for (int unsigned i = 0; i < NumBuckets; i++) begin
+      first[i] = take[i] && (take & ~({NumBuckets{1'b1}} << i)) == '0;
+    end
+
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      group_count[g] = '0;
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        group_count[g] += GroupCountWidth'(take[g*NumChannels+c]);
+      end
+    end
+  end
+
+  // First mark taken, for the log
+  always_comb begin
+    taken_o       = take != '0;
     taken_count_o = '0;
     taken_group_o = 1'b0;
     taken_chan_o  = '0;
     taken_dev_o   = '0;
     taken_rank_o  = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      taken_count_o += EventWidth'(group_count[g]);
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (first[g*NumChannels+c]) begin
+          taken_group_o |= 1'(g);
+          taken_chan_o |= 3'(c);
+          taken_dev_o |= over_dev_i[g][c];
+          taken_rank_o |= over_rank_i[g];
+        end
+      end
+    end
+  end
 
-    // Buckets take a free mark, or become a channel event when both are used
+  // A bucket takes the first free mark of its set. Firmware wins over a bucket on the
+  // same set, and isolation clears both.
+  always_comb begin
+    mark_d = mark_q;
     for (int unsigned g = 0; g < NumGroups; g++) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         for (int unsigned r = 0; r < MaxRanks; r++) begin
-          if (auto_mark_i && over_i[g][c] && over_rank_i[g] == RankWidth'(r)) begin
-            if (!mark_q[(g*MaxRanks+r)*NumChannels+c][0].valid) begin
+          if (take[g*NumChannels+c] && over_rank_i[g] == RankWidth'(r)) begin
+            if (!current[g][c][0].valid) begin
               mark_d[(g*MaxRanks+r)*NumChannels+c][0] = '{valid: 1'b1, dev: over_dev_i[g][c]};
-            end else if (!mark_q[(g*MaxRanks+r)*NumChannels+c][1].valid) begin
-              mark_d[(g*MaxRanks+r)*NumChannels+c][1] = '{valid: 1'b1, dev: over_dev_i[g][c]};
             end else begin
-              full_o[g][c] = 1'b1;
-            end
-            taken_count_o = taken_count_o + EventWidth'(!full_o[g][c]);
-            if (!full_o[g][c] && !taken_o) begin
-              taken_o       = 1'b1;
-              taken_group_o = 1'(g);
-              taken_chan_o  = 3'(c);
-              taken_dev_o   = over_dev_i[g][c];
-              taken_rank_o  = RankWidth'(r);
+              mark_d[(g*MaxRanks+r)*NumChannels+c][1] = '{valid: 1'b1, dev: over_dev_i[g][c]};
             end
           end
         end
       end
     end
 
-    // Firmware wins over a bucket on the same set, and isolation clears both
     for (int unsigned i = 0; i < NumMarkSets; i++) begin
       if (write_i && write_index_i == MarkIdxWidth'(i)) begin
         mark_d[i] = write_marks_i;
@@ -94,6 +136,7 @@ module sf_ras_mark
   assign marks_o = mark_q;
 
   `SF_ASSERT(WriteInRange, write_i |-> write_index_i < MarkIdxWidth'(NumMarkSets), clk_i, rst_ni)
+  `SF_ASSERT(FirstOneHot, $onehot0(first), clk_i, rst_ni)
   `SF_COVER(MarkTaken, taken_o, clk_i, rst_ni)
   `SF_COVER(MarksFull, full_o != '0, clk_i, rst_ni)
 

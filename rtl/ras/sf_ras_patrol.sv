@@ -21,47 +21,24 @@ module sf_ras_patrol
     input  logic       accept_i
 );
 
-  // Last coordinate of each field, from the population
-  walk_pos_t last_q;
+  // Used coordinate bits, from the population
+  walk_pos_t used_q;
   walk_pos_t pos_q;
   logic [15:0] timer_q;
+  walk_pos_t next_pos;
+  logic last_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= '0;
+      used_q <= '0;
     end else begin
-      last_q.bg <= ~({BgWidth{1'b1}} << pop_cfg_i.bg_log2);
-      last_q.bank <= ~({BankWidth{1'b1}} << pop_cfg_i.bank_log2);
-      last_q.col <= '1;
-      last_q.row <= ~({RowWidth{1'b1}} << pop_cfg_i.row_bits);
-      last_q.rank <= {
-        pop_cfg_i.two_dimms && pop_cfg_i.two_ranks, pop_cfg_i.two_dimms || pop_cfg_i.two_ranks
-      };
+      used_q <= walk_used(pop_cfg_i);
     end
   end
 
   // Next line, bank group fastest
-  logic      wrap_bg;
-  logic      wrap_bank;
-  logic      wrap_col;
-  logic      wrap_row;
-  logic      wrap_rank;
-  walk_pos_t next_pos;
-
-  always_comb begin
-    wrap_bg     = pos_q.bg >= last_q.bg;
-    wrap_bank   = wrap_bg && pos_q.bank >= last_q.bank;
-    wrap_col    = wrap_bank && pos_q.col >= last_q.col;
-    wrap_row    = wrap_col && pos_q.row >= last_q.row;
-    wrap_rank   = wrap_row && pos_q.rank >= last_q.rank;
-
-    next_pos    = pos_q;
-    next_pos.bg = wrap_bg ? '0 : pos_q.bg + 1'b1;
-    if (wrap_bg) next_pos.bank = wrap_bank ? '0 : pos_q.bank + 1'b1;
-    if (wrap_bank) next_pos.col = wrap_col ? '0 : pos_q.col + 1'b1;
-    if (wrap_col) next_pos.row = wrap_row ? '0 : pos_q.row + 1'b1;
-    if (wrap_row) next_pos.rank = wrap_rank ? '0 : pos_q.rank + 1'b1;
-  end
+  assign next_pos  = walk_next(pos_q, used_q);
+  assign last_line = walk_last(pos_q, used_q);
 
   // The interval runs from the acceptance of the previous step. In the cycle of an
   // acceptance the timer still holds the old count, so only an interval of one is due then.
@@ -89,7 +66,7 @@ module sf_ras_patrol
   end
 
   assign offer_o     = enable_i && due && !restart_i;
-  assign last_o      = wrap_rank;
+  assign last_o      = last_line;
   assign addr_o.rank = pos_q.rank;
   assign addr_o.bg   = pos_q.bg;
   assign addr_o.bank = pos_q.bank;
@@ -98,6 +75,6 @@ module sf_ras_patrol
 
   `SF_ASSERT(TakeOnlyOffered, take_i |-> offer_o, clk_i, rst_ni)
   `SF_ASSERT_NEVER(RestartAndTake, restart_i && take_i, clk_i, rst_ni)
-  `SF_COVER(Wrapped, take_i && wrap_rank, clk_i, rst_ni)
+  `SF_COVER(Wrapped, take_i && last_line, clk_i, rst_ni)
 
 endmodule

@@ -30,35 +30,33 @@ module sf_ras_state
 
   chan_state_e [NumChannels-1:0] state_q, state_d;
   logic [NumChannels-1:0] stuck_seen_q;
-  logic [NumChannels-1:0] stuck_new;
-  logic                   killed_before;
+  logic [NumChannels-1:0] stuck_kill;
+  logic [NumChannels-1:0] down;
+  logic [NumChannels-1:0] candidate;
+  logic [NumChannels-1:0] bucket_kill;
+  logic                   rb_apply;
 
-  // A stuck alert kills its channel whatever the others do. A bucket kills
-  // only while no other channel is killed, and only one channel per cycle.
+  // A stuck alert kills its channel whatever the others do. A bucket kills only while no
+  // other channel is killed, and only the lowest candidate. Every channel is decided from
+  // the masks alone, so no chain runs across the channels.
   always_comb begin
-    stuck_new     = stuck_i & ~stuck_seen_q;
-    second_o      = '0;
-    killed_before = 1'b0;
     for (int unsigned c = 0; c < NumChannels; c++) begin
-      kill_o[c] = stuck_new[c] && state_q[c] != CH_KILLED;
+      stuck_kill[c] = stuck_i[c] && !stuck_seen_q[c] && state_q[c] != CH_KILLED;
+      down[c]       = state_q[c] == CH_KILLED || stuck_kill[c];
+      candidate[c]  = auto_kill_i && over_i[c] && state_q[c] == CH_HEALTHY && !stuck_kill[c];
     end
     for (int unsigned c = 0; c < NumChannels; c++) begin
-      if (auto_kill_i && over_i[c] && state_q[c] == CH_HEALTHY && !kill_o[c]) begin
-        killed_before = 1'b0;
-        for (int unsigned k = 0; k < NumChannels; k++) begin
-          killed_before |= k != c && (state_q[k] == CH_KILLED || kill_o[k]);
-        end
-        if (killed_before) begin
-          second_o[c] = 1'b1;
-        end else begin
-          kill_o[c] = 1'b1;
-        end
-      end
+      bucket_kill[c] = candidate[c]
+                    && (down & ~(NumChannels'(1'b1) << c)) == '0
+                    && (candidate & ~({NumChannels{1'b1}} << c)) == '0;
     end
+    kill_o   = stuck_kill | bucket_kill;
+    second_o = candidate & ~bucket_kill;
   end
 
-  // Firmware first, then a policy kill, then the rebuild unit, which
-  // wins on the same channel because it sequences the channel through rebuild.
+  // Firmware first, then a kill, then the rebuild unit. A kill or firmware write in the
+  // same cycle as the join or the rebuild end must stand, so the rebuild unit moves a
+  // channel back into service only from the state it expects.
   always_comb begin
     state_d = state_q;
     if (cmd_valid_i && cmd_chan_i < 3'(NumChannels)) begin
@@ -69,7 +67,15 @@ module sf_ras_state
         state_d[c] = CH_KILLED;
       end
     end
-    if (rb_set_valid_i && rb_set_chan_i < 3'(NumChannels)) begin
+
+    rb_apply = rb_set_valid_i && rb_set_chan_i < 3'(NumChannels);
+    if (rb_apply && rb_set_state_i == CH_HEALTHY) begin
+      rb_apply = state_d[rb_set_chan_i] == CH_REBUILDING;
+    end
+    if (rb_apply && rb_set_state_i == CH_REBUILDING) begin
+      rb_apply = state_d[rb_set_chan_i] == CH_ISOLATED;
+    end
+    if (rb_apply) begin
       state_d[rb_set_chan_i] = rb_set_state_i;
     end
     for (int unsigned c = 0; c < NumChannels; c++) begin
@@ -93,6 +99,16 @@ module sf_ras_state
 
   `SF_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
   `SF_ASSERT_NEVER(KillAndSecond, (kill_o & second_o) != '0, clk_i, rst_ni)
+
+  // A kill always takes effect, whatever the rebuild unit asks in the same cycle
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_kill_check
+    `SF_ASSERT(KillStands, kill_o[c] |=> state_q[c] == CH_KILLED, clk_i, rst_ni)
+    `SF_ASSERT(ReturnOnlyFromRebuilding,
+               state_q[c] != CH_HEALTHY && state_q[c] != CH_REBUILDING
+               && !(cmd_valid_i && cmd_chan_i == 3'(unsigned'(c)) && cmd_state_i == CH_HEALTHY)
+               |=> state_q[c] != CH_HEALTHY,
+               clk_i, rst_ni)
+  end
   `SF_COVER(PolicyKill, kill_o != '0, clk_i, rst_ni)
   `SF_COVER(SecondChannel, second_o != '0, clk_i, rst_ni)
 

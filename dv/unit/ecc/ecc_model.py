@@ -67,14 +67,15 @@ def addr_bits(addr):
 
 
 # ---------------------------------------------------------------------------
-# Layout: bursts as (8, 10) symbol arrays, codeword w, device d
+# Layout: bursts as (8, 10) symbol arrays, codeword w, device d, symbol w rotated left by w
 # ---------------------------------------------------------------------------
 
 BURST_PERM = np.zeros(NUM_CW * NUM_DEV * 8, dtype=np.int64)
 for _w in range(NUM_CW):
     for _d in range(NUM_DEV):
         for _j in range(8):
-            BURST_PERM[(_w * NUM_DEV + _d) * 8 + _j] = 40 * (2 * _w + _j // 4) + 4 * _d + _j % 4
+            _p = (_j + _w) % 8
+            BURST_PERM[(_w * NUM_DEV + _d) * 8 + _j] = 40 * (2 * _w + _p // 4) + 4 * _d + _p % 4
 
 
 def burst_to_int(symbols):

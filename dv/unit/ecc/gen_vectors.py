@@ -131,11 +131,15 @@ def fail_device(burst, d, kind):
         burst[:, d] = 0xFF
     else:
         lane = int(rng.integers(4))
-        mask = (1 << lane) | (1 << (lane + 4))
-        if rng.integers(2):
-            burst[:, d] |= mask
-        else:
-            burst[:, d] &= ~mask & 0xFF
+        pins = (1 << lane) | (1 << (lane + 4))
+        high = rng.integers(2)
+        # Symbol w reaches the pins rotated left by w bits
+        for w in range(m.NUM_CW):
+            mask = ((pins >> w) | (pins << (8 - w))) & 0xFF
+            if high:
+                burst[w, d] |= mask
+            else:
+                burst[w, d] &= ~mask & 0xFF
     return burst
 
 

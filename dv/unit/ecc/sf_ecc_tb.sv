@@ -376,18 +376,20 @@ module sf_ecc_tb;
   // Beyond-design trials: one channel dead, two unmarked failed devices in another
   // ---------------------------------------------------------------------------
 
-  function automatic logic [7:0] get_symbol(input logic [BurstWidth-1:0] burst, input int w,
-                                            input int d);
-    logic [7:0] symbol;
-    for (int j = 0; j < 8; j++) symbol[j] = burst[40*(2*w+j/4)+4*d+j%4];
-    return symbol;
+  // Faults act on the pins, so these take device d's eight pin bits over beats 2w and 2w+1
+  function automatic logic [7:0] get_pins(input logic [BurstWidth-1:0] burst, input int w,
+                                          input int d);
+    logic [7:0] pins;
+    for (int p = 0; p < 8; p++) pins[p] = burst[40*(2*w+p/4)+4*d+p%4];
+    return pins;
   endfunction
 
-  function automatic logic [BurstWidth-1:0] set_symbol(
-      input logic [BurstWidth-1:0] burst, input int w, input int d, input logic [7:0] symbol);
+  function automatic logic [BurstWidth-1:0] set_pins(input logic [BurstWidth-1:0] burst,
+                                                     input int w, input int d,
+                                                     input logic [7:0] pins);
     logic [BurstWidth-1:0] result;
     result = burst;
-    for (int j = 0; j < 8; j++) result[40*(2*w+j/4)+4*d+j%4] = symbol[j];
+    for (int p = 0; p < 8; p++) result[40*(2*w+p/4)+4*d+p%4] = pins[p];
     return result;
   endfunction
 
@@ -404,19 +406,19 @@ module sf_ecc_tb;
                                                         input int d, input int kind, input int lane,
                                                         input bit level);
     logic [BurstWidth-1:0] result;
-    logic [           7:0] symbol;
+    logic [           7:0] pins;
     logic [           7:0] lanes;
     result = burst;
     lanes  = 8'(1 << lane) | 8'(1 << (lane + 4));
     for (int w = 0; w < NumCodewords; w++) begin
-      symbol = get_symbol(burst, w, d);
+      pins = get_pins(burst, w, d);
       case (kind)
-        0: symbol = 8'($urandom);
-        1: symbol = 8'h00;
-        2: symbol = 8'hff;
-        default: symbol = level ? (symbol | lanes) : (symbol & ~lanes);
+        0: pins = 8'($urandom);
+        1: pins = 8'h00;
+        2: pins = 8'hff;
+        default: pins = level ? (pins | lanes) : (pins & ~lanes);
       endcase
-      result = set_symbol(result, w, d, symbol);
+      result = set_pins(result, w, d, pins);
     end
     return result;
   endfunction
