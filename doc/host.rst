@@ -20,21 +20,23 @@ Module                   Contents
 ``sf_host_rd_group``     return buffer slots, per-port quota, read arbiter, return buffer
 ``sf_host_wr_port``      AW shape check, ``sf_map``, AW FIFO, line assembly, B FIFO
 ``sf_host_wr_group``     write buffer slots, write arbiter, write data buffer
-``sf_map``               address decode, two stages
+``sf_map``               address decode, one registered stage
 ``sf_host_free``         bitmap free list with a stable registered candidate
 ``sf_host_pick``         round-robin pick from a rotating pointer
+``sf_host_first``        lowest set bit of a vector, as a binary tree
 ======================== ===================================================================
 
 Address decode
 ==============
 
-Each port has one ``sf_map`` for AR and one for AW, eight in all. Stage 1 picks
-every coordinate bit from the line address (``addr[47:8]``) with its 6-bit
-select, and compares the line address against the capacity mask. Stage 2
-masks the row to ``ROW_BITS``, XORs the masked row into the bank group and
-bank bits, and then clears every bank group, bank and rank bit beyond the
-population. The masks are registered from POP, so firmware changes POP and the
-map only while the ports are idle.
+Each port has one ``sf_map`` for AR and one for AW, eight in all. In the
+handshake cycle it picks every coordinate bit from the line address
+(``addr[47:8]``) with its 6-bit select and compares the line address against
+the capacity mask. In the same cycle it masks the row to ``ROW_BITS``, XORs
+the masked row into the bank group and bank bits, and clears every bank
+group, bank and rank bit beyond the population. The result is registered. The
+masks are registered from POP, so firmware changes POP and the map only while
+the ports are idle.
 
 With the reset map and one rank of 16 Gb devices, line address ``0x00002A7``
 (byte address ``0x2A700``) decodes to group 1, bank group 3, column 0x2A and
@@ -46,8 +48,8 @@ Reads
 
 An AR is accepted while the port has fewer than 128 reads outstanding, so the
 read table (also 128 entries) always has room when the decoded read arrives
-two cycles later. The shape check runs beside the first decode stage and the
-capacity check inside it. A read that fails either still takes a table entry, marked
+in the next cycle. The shape check runs beside the decode and the capacity
+check inside it. A read that fails either still takes a table entry, marked
 as an error read. It never touches a group, and it returns ``arlen + 1`` beats
 (two for DECERR) with data zero, in its place among the reads with its ID.
 
@@ -61,6 +63,12 @@ always owns a return slot before a younger one with its ID, and running out of
 slots can't deadlock. Reads with other IDs pass freely, and a chain of
 same-ID reads still leaves the table at one per cycle.
 
+The offers are normally loaded by a round-robin pick over the table, which
+costs a cycle after the insert. A new read whose dispatch predecessor already
+holds a slot (or that has none) goes straight from the decoder into its
+group's offer register instead, when that register is free and the pick has
+no other read for the group. It still takes its table entry in the same cycle.
+
 A group's read arbiter takes one offer per cycle, round robin over the ports,
 from ports below their quota (``HOST_QUOTA.PORTn``, the slots port n may hold in
 each group). It presents the read to ``sf_sched`` with the free slot held by
@@ -71,13 +79,18 @@ quota of zero blocks that port's reads to the group.
 
 When ``sf_raim`` writes a line into a slot, the owner's entry is marked ready
 with its response (SLVERR for UE). Ready reads whose return predecessor has
-already left are picked into a two-entry return queue. Its head asks its
-group to read the line out. Each group reads one line per cycle, round robin
-over the ports, into the landing register of the port, which frees the slot.
-The line then enters the two-line output stage and leaves as two beats. A
-port moves a line only when the output stage will have room for it, counting
-a last beat accepted in the same cycle, so a port can send one beat every
-cycle.
+already left are picked into a two-entry return queue. A line written in this
+cycle goes into the queue at once when its return predecessor has left and
+the pick has nothing, so an unloaded read skips the pick. Group 0 goes first
+when both groups write such a line in one cycle. The queue head asks its group
+to read the line out. Each group reads one line per cycle, round robin over
+the ports, into the landing register of the port, which frees the slot. The
+line then enters the two-line output stage and leaves as two beats. A line
+that lands on an empty output stage is already offered on R in its landing
+cycle, straight from the buffer read data, and is stored in the stage as
+well, so R holds steady while ``rready`` is low. A port moves a line only
+when the output stage will have room for it, counting a last beat accepted in
+the same cycle, so a port can send one beat every cycle.
 
 Writes
 ======
@@ -106,16 +119,33 @@ The figures are the minimum, with no arbitration loss and no backpressure.
 =========================================== ===========
 From                                        Cycles
 =========================================== ===========
-AR handshake to ``rd_req_valid_o``          4
-``rrb_wr_valid_i`` to first R beat valid    4
-AR handshake to first beat of an error read 6
-AW handshake to ``wready`` (W waiting)      3
+AR handshake to ``rd_req_valid_o``          2
+``rrb_wr_valid_i`` to first R beat valid    2
+AR handshake to first beat of an error read 4
+AW handshake to ``wready`` (W waiting)      2
 last W beat to ``wr_req_valid_o``           1
 ``wr_req`` handshake to ``bvalid``          1
 =========================================== ===========
 
 Every port can move one AR, one AW, one R beat and one W beat per cycle. Each
 group takes one read and one write line per cycle.
+
+Timing
+======
+
+The free lists and the round-robin picks find their lowest set bit with
+``sf_host_first``, a binary tree of depth log2(N). A loop over the 128
+requests would synthesize into a chain of 128 multiplexers. A free list takes
+its candidate from the registered bitmap only, so a slot released in this
+cycle can be handed out from the next cycle on. This matters only when the
+list has run empty, and the read table still has its entry in time, because
+an AR accepted after a release is inserted a cycle later.
+
+Timed alone with the ASAP7 recipe of the block at the slow corner and 800 ps
+on every port, the tree took ``sf_host_free`` with 128 entries from -728 ps to
++1105 ps of slack and ``sf_host_pick`` with 128 requests from -1290 ps to
++181 ps. ``sf_map`` with its two stages merged has 878 ps to spare.
+``sf_host`` as a whole has not been timed since.
 
 Assertions
 ==========

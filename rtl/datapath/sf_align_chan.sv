@@ -29,15 +29,17 @@ module sf_align_chan
     output logic [RecordIdxWidth-1:0] match_idx_o,
     output logic                      orphan_o,
 
-    // Buffer read for a leaving record, data in the next cycle
+    // Buffer read, data in the next cycle
     input  logic                      rd_en_i,
     input  logic [RecordIdxWidth-1:0] rd_idx_i,
     output logic [    BurstWidth-1:0] rd_data_o
 );
 
+  typedef logic [StampWidth-1:0] stamp_t;
+
   typedef struct packed {
     logic [RecordIdxWidth-1:0] idx;
-    logic [StampWidth-1:0]     stamp;
+    stamp_t                    expiry;
   } pending_t;
 
   pending_t                    pending_in;
@@ -51,9 +53,9 @@ module sf_align_chan
   // The fill level is not needed, the empty and full flags say enough
   logic     [RecordIdxWidth:0] unused_count;
 
-  // Waiting records
-  assign pending_in.idx   = expect_idx_i;
-  assign pending_in.stamp = now_i;
+  // Waiting records, with the cycle they stop taking data
+  assign pending_in.idx    = expect_idx_i;
+  assign pending_in.expiry = now_i + StampWidth'(rd_lat_max_i);
 
   sf_fifo #(
       .Width($bits(pending_t)),
@@ -72,11 +74,11 @@ module sf_align_chan
   );
 
   // Match or expire the head
-  logic [StampWidth-1:0] age;
+  stamp_t slack;
 
-  assign age         = now_i - pending_head.stamp;
+  assign slack       = now_i - pending_head.expiry;
   assign arrive      = rddata_valid_i && !flush_i;
-  assign expired     = !pending_empty && (age >= StampWidth'(rd_lat_max_i));
+  assign expired     = !pending_empty && !slack[StampWidth-1];
   assign match_o     = arrive && !pending_empty;
   assign match_idx_o = pending_head.idx;
   assign pending_pop = !flush_i && (match_o || expired);
@@ -98,7 +100,8 @@ module sf_align_chan
 
   `SF_ASSERT_NEVER(PendingOverflow, expect_i && pending_full && !pending_pop && !flush_i, clk_i,
                    rst_ni)
-  `SF_ASSERT_NEVER(MatchPastDeadline, match_o && (age > StampWidth'(rd_lat_max_i)), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(MatchPastDeadline, match_o && !slack[StampWidth-1] && (slack != '0), clk_i,
+                   rst_ni)
   `SF_ASSERT_KNOWN(MatchKnown, {match_o, orphan_o}, clk_i, rst_ni)
   `SF_COVER(BurstMatched, match_o, clk_i, rst_ni)
   `SF_COVER(BurstOrphaned, orphan_o, clk_i, rst_ni)

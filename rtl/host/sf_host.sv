@@ -97,6 +97,7 @@ module sf_host
   logic       [ NumPorts-1:0][    NumGroups-1:0][  RrbIdxWidth-1:0] grant_slot;
   logic       [ NumPorts-1:0][    NumGroups-1:0]                    ready_valid;
   logic       [ NumPorts-1:0][    NumGroups-1:0][TableIdxWidth-1:0] ready_entry;
+  logic       [ NumPorts-1:0][    NumGroups-1:0][  RrbIdxWidth-1:0] ready_slot;
   logic       [ NumPorts-1:0][    NumGroups-1:0]                    ready_slverr;
   logic       [ NumPorts-1:0][    NumGroups-1:0]                    readout_req;
   logic       [ NumPorts-1:0][  RrbIdxWidth-1:0]                    readout_slot;
@@ -115,6 +116,7 @@ module sf_host
   logic       [NumGroups-1:0][  RrbIdxWidth-1:0]                    grp_grant_slot;
   logic       [NumGroups-1:0][     NumPorts-1:0]                    grp_ready_valid;
   logic       [NumGroups-1:0][TableIdxWidth-1:0]                    grp_ready_entry;
+  logic       [NumGroups-1:0][  RrbIdxWidth-1:0]                    grp_ready_slot;
   logic       [NumGroups-1:0]                                       grp_ready_slverr;
   logic       [NumGroups-1:0][     NumPorts-1:0]                    grp_readout_req;
   logic       [NumGroups-1:0][     NumPorts-1:0]                    grp_readout_grant;
@@ -130,6 +132,7 @@ module sf_host
       assign grant_slot[p][g]      = grp_grant_slot[g];
       assign ready_valid[p][g]     = grp_ready_valid[g][p];
       assign ready_entry[p][g]     = grp_ready_entry[g];
+      assign ready_slot[p][g]      = grp_ready_slot[g];
       assign ready_slverr[p][g]    = grp_ready_slverr[g];
       assign grp_readout_req[g][p] = readout_req[p][g];
       assign readout_grant[p][g]   = grp_readout_grant[g][p];
@@ -169,6 +172,7 @@ module sf_host
         .grant_slot_i   (grant_slot[p]),
         .ready_valid_i  (ready_valid[p]),
         .ready_entry_i  (ready_entry[p]),
+        .ready_slot_i   (ready_slot[p]),
         .ready_slverr_i (ready_slverr[p]),
         .readout_req_o  (readout_req[p]),
         .readout_slot_o (readout_slot[p]),
@@ -228,6 +232,7 @@ module sf_host
         .rrb_wr_data_i  (rrb_wr_data_i[g]),
         .ready_valid_o  (grp_ready_valid[g]),
         .ready_entry_o  (grp_ready_entry[g]),
+        .ready_slot_o   (grp_ready_slot[g]),
         .ready_slverr_o (grp_ready_slverr[g]),
         .readout_req_i  (grp_readout_req[g]),
         .readout_slot_i (readout_slot),

@@ -1,6 +1,7 @@
 // Free list on a bitmap with one registered candidate.
 // The candidate is held out of the bitmap and stays stable until it is taken, so a request that
-// carries it can wait for its handshake. Released indices return to the bitmap in the same cycle.
+// carries it can wait for its handshake. A released index returns to the bitmap at the end of the
+// cycle and can be the candidate from the next cycle on.
 `include "sf_assert.svh"
 
 module sf_host_free #(
@@ -20,40 +21,32 @@ module sf_host_free #(
   logic [Depth-1:0] free_d, free_q;
   logic cand_valid_d, cand_valid_q;
   logic [IdxWidth-1:0] cand_idx_d, cand_idx_q;
-  logic [   Depth-1:0] pool;
   logic                pick_valid;
   logic [IdxWidth-1:0] pick_idx;
   logic                take;
 
-  always_comb begin
-    pool = free_q;
-    if (release_valid_i) begin
-      pool[release_idx_i] = 1'b1;
-    end
-  end
-
-  // Lowest free index
-  always_comb begin
-    pick_valid = 1'b0;
-    pick_idx   = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (pool[i]) begin
-        pick_valid = 1'b1;
-        pick_idx   = IdxWidth'(unsigned'(i));
-      end
-    end
-  end
+  // Lowest free index, from the registered bitmap only because the release comes late
+  sf_host_first #(
+      .N(Depth)
+  ) u_first (
+      .req_i  (free_q),
+      .valid_o(pick_valid),
+      .idx_o  (pick_idx)
+  );
 
   assign take = (alloc_i || !cand_valid_q) && pick_valid;
 
   always_comb begin
-    free_d       = pool;
+    free_d       = free_q;
     cand_valid_d = cand_valid_q && !alloc_i;
     cand_idx_d   = cand_idx_q;
     if (take) begin
       free_d[pick_idx] = 1'b0;
       cand_valid_d     = 1'b1;
       cand_idx_d       = pick_idx;
+    end
+    if (release_valid_i) begin
+      free_d[release_idx_i] = 1'b1;
     end
   end
 

@@ -27,22 +27,21 @@ module sf_host_pick #(
   end
 
   // Two priority encoders, at and above the pointer and over everything
-  always_comb begin
-    upper_valid = 1'b0;
-    upper_idx   = '0;
-    any_valid   = 1'b0;
-    any_idx     = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (upper[i]) begin
-        upper_valid = 1'b1;
-        upper_idx   = IdxWidth'(unsigned'(i));
-      end
-      if (req_i[i]) begin
-        any_valid = 1'b1;
-        any_idx   = IdxWidth'(unsigned'(i));
-      end
-    end
-  end
+  sf_host_first #(
+      .N(N)
+  ) u_upper (
+      .req_i  (upper),
+      .valid_o(upper_valid),
+      .idx_o  (upper_idx)
+  );
+
+  sf_host_first #(
+      .N(N)
+  ) u_any (
+      .req_i  (req_i),
+      .valid_o(any_valid),
+      .idx_o  (any_idx)
+  );
 
   assign valid_o = any_valid;
   assign idx_o   = upper_valid ? upper_idx : any_idx;

@@ -32,6 +32,7 @@ module sf_host_rd_group
     // Line ready, to its port
     output logic [     NumPorts-1:0] ready_valid_o,
     output logic [TableIdxWidth-1:0] ready_entry_o,
+    output logic [  RrbIdxWidth-1:0] ready_slot_o,
     output logic                     ready_slverr_o,
 
     // Read-out into the output stages
@@ -141,6 +142,7 @@ module sf_host_rd_group
 
   assign wr_owner       = owner_q[rrb_wr_meta_i.tag.slot];
   assign ready_entry_o  = wr_owner.entry;
+  assign ready_slot_o   = rrb_wr_meta_i.tag.slot[RrbIdxWidth-1:0];
   assign ready_slverr_o = rrb_wr_meta_i.slverr;
 
   always_comb begin

@@ -1,7 +1,8 @@
 // R channel of one port: a landing register and a two-line output stage.
 // A read moved out of the return queue lands one cycle later, with its line taken from the
-// return buffer read data of its group, and leaves as beats. Credits count moved lines until
-// their last beat, and a last beat accepted in this cycle frees its credit at once.
+// return buffer read data of its group, and leaves as beats. A line that lands on an empty output
+// stage is offered on R in its landing cycle, straight from the buffer. Credits count moved lines
+// until their last beat, and a last beat accepted in this cycle frees its credit at once.
 `include "sf_assert.svh"
 
 module sf_host_rd_out
@@ -72,8 +73,17 @@ module sf_host_rd_out
     end
   end
 
+  line_t land_line;
+
+  assign land_line.data  = land_err_q ? '0 : rrb_rd_data_i[land_group_q];
+  assign land_line.id    = land_id_q;
+  assign land_line.resp  = land_resp_q;
+  assign land_line.len   = land_len_q;
+  assign land_line.entry = land_entry_q;
+
   // Output stage
   line_t [   Lines-1:0] line_q;
+  line_t                head;
   logic                 rd_ptr_q;
   logic                 wr_ptr_q;
   logic  [         1:0] count_q;
@@ -82,18 +92,16 @@ module sf_host_rd_out
   logic                 beat_done;
   logic                 pop;
 
-  assign rvalid_o  = (count_q != '0);
+  assign head      = (count_q == '0) ? land_line : line_q[rd_ptr_q];
+  assign rvalid_o  = (count_q != '0) || land_valid_q;
   assign beat_done = rvalid_o && rready_i;
-  assign pop       = beat_done && (beat_q == line_q[rd_ptr_q].len);
+  assign pop       = beat_done && (beat_q == head.len);
   assign credit_o  = (credits_q < 2'(Lines)) || pop;
 
+  // The landing line is stored even when its first beat goes out at once
   always_ff @(posedge clk_i) begin
     if (land_valid_q) begin
-      line_q[wr_ptr_q].data  <= land_err_q ? '0 : rrb_rd_data_i[land_group_q];
-      line_q[wr_ptr_q].id    <= land_id_q;
-      line_q[wr_ptr_q].resp  <= land_resp_q;
-      line_q[wr_ptr_q].len   <= land_len_q;
-      line_q[wr_ptr_q].entry <= land_entry_q;
+      line_q[wr_ptr_q] <= land_line;
     end
   end
 
@@ -120,14 +128,13 @@ module sf_host_rd_out
   end
 
   // Beat 0 carries line bytes 0 to 127
-  assign rid_o = rvalid_o ? line_q[rd_ptr_q].id : '0;
-  assign rresp_o = rvalid_o ? line_q[rd_ptr_q].resp : AXI_OKAY;
-  assign rlast_o = rvalid_o && (beat_q == line_q[rd_ptr_q].len);
-  assign rdata_o = beat_q[0] ? line_q[rd_ptr_q].data[LineWidth-1:AxiDataWidth]
-                             : line_q[rd_ptr_q].data[AxiDataWidth-1:0];
+  assign rid_o = rvalid_o ? head.id : '0;
+  assign rresp_o = rvalid_o ? head.resp : AXI_OKAY;
+  assign rlast_o = rvalid_o && (beat_q == head.len);
+  assign rdata_o = beat_q[0] ? head.data[LineWidth-1:AxiDataWidth] : head.data[AxiDataWidth-1:0];
 
   assign free_valid_o = pop;
-  assign free_entry_o = line_q[rd_ptr_q].entry;
+  assign free_entry_o = head.entry;
 
   `SF_ASSERT_NEVER(MoveWithoutCredit, move_i && !credit_o, clk_i, rst_ni)
   `SF_ASSERT(CreditsInRange, credits_q <= 2'(Lines), clk_i, rst_ni)
@@ -136,6 +143,8 @@ module sf_host_rd_out
   `SF_ASSERT(RHeld, rvalid_o && !rready_i |=> rvalid_o && $stable(rid_o) && $stable(rdata_o)
                     && $stable(rresp_o) && $stable(rlast_o), clk_i, rst_ni)
   `SF_ASSERT_KNOWN(RValidKnown, rvalid_o, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(BeatBeforeLanding, (count_q == '0) && (beat_q != '0), clk_i, rst_ni)
   `SF_COVER(BackToBackLines, pop && land_valid_q, clk_i, rst_ni)
+  `SF_COVER(BeatOnLanding, (count_q == '0) && land_valid_q && rready_i, clk_i, rst_ni)
 
 endmodule

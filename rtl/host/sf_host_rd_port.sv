@@ -42,6 +42,7 @@ module sf_host_rd_port
     // Lines written into the return buffers
     input logic [NumGroups-1:0]                    ready_valid_i,
     input logic [NumGroups-1:0][TableIdxWidth-1:0] ready_entry_i,
+    input logic [NumGroups-1:0][  RrbIdxWidth-1:0] ready_slot_i,
     input logic [NumGroups-1:0]                    ready_slverr_i,
 
     // Return buffer read-out
@@ -80,8 +81,7 @@ module sf_host_rd_port
   ar_meta_t ar_meta;
   logic     shape_ok;
 
-  assign shape_ok = line_shape_ok(arlen_i, arsize_i, arburst_i,
-                                  araddr_i[LineOffsetBits-1:0]);
+  assign shape_ok = line_shape_ok(arlen_i, arsize_i, arburst_i, araddr_i[LineOffsetBits-1:0]);
   assign ar_meta.id = arid_i;
   assign ar_meta.len = arlen_i;
   assign ar_meta.shape_err = !shape_ok;
@@ -143,6 +143,7 @@ module sf_host_rd_port
       .grant_slot_i  (grant_slot_i),
       .ready_valid_i (ready_valid_i),
       .ready_entry_i (ready_entry_i),
+      .ready_slot_i  (ready_slot_i),
       .ready_slverr_i(ready_slverr_i),
       .cand_valid_o  (cand_valid),
       .cand_o        (cand),

@@ -34,6 +34,7 @@ module sf_host_rd_table
     // Lines written into a return buffer
     input logic [NumGroups-1:0]                    ready_valid_i,
     input logic [NumGroups-1:0][TableIdxWidth-1:0] ready_entry_i,
+    input logic [NumGroups-1:0][  RrbIdxWidth-1:0] ready_slot_i,
     input logic [NumGroups-1:0]                    ready_slverr_i,
 
     // Head of the return queue
@@ -136,17 +137,24 @@ module sf_host_rd_table
     rtail_found = |rtail_hit;
   end
 
-  // Dispatch picks, one per group
+  // Dispatch picks, one per group. A new read whose dispatch predecessor already holds a slot
+  // goes straight into a free offer register when the pick has nothing else for that group.
   logic [NumGroups-1:0][   Depth-1:0] disp_req;
   logic [NumGroups-1:0]               disp_valid;
   logic [NumGroups-1:0][IdxWidth-1:0] disp_idx;
   logic [NumGroups-1:0]               can_load;
   logic [NumGroups-1:0]               load;
+  logic                               insert_free;
+  logic [NumGroups-1:0]               insert_load;
+
+  assign insert_free = insert_valid_i && !insert_err_i && (!dtail_found || granted_q[dtail_idx]);
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_disp
     assign disp_req[g] = valid_q & ~err_q & ~offered_q & ~wait_q & ((g == 0) ? ~group_q : group_q);
     assign can_load[g] = !offer_q[g].valid || grant_i[g];
     assign load[g] = can_load[g] && disp_valid[g];
+    assign insert_load[g] = can_load[g] && !disp_valid[g] && insert_free
+                          && (insert_group_i == (g != 0));
 
     sf_host_pick #(
         .N(Depth)
@@ -160,14 +168,31 @@ module sf_host_rd_table
     );
   end
 
-  // Return pick
-  logic [   Depth-1:0] ret_req;
-  logic                ret_valid;
-  logic [IdxWidth-1:0] ret_idx;
-  logic                push;
+  // Return pick. A line written in this cycle whose return predecessor has left goes straight
+  // into the return queue when the pick has nothing, group 0 first.
+  logic [    Depth-1:0] ret_req;
+  logic                 ret_valid;
+  logic [ IdxWidth-1:0] ret_idx;
+  logic                 queue_room;
+  logic [NumGroups-1:0] ready_direct;
+  logic                 direct;
+  logic                 direct_group;
+  logic [ IdxWidth-1:0] direct_idx;
+  logic                 push;
+  logic [ IdxWidth-1:0] push_idx;
 
-  assign ret_req = valid_q & ready_q & ~rsel_q & ~rwait_q;
-  assign push    = ret_valid && (queue_count_q < 2'(QueueDepth));
+  assign ret_req    = valid_q & ready_q & ~rsel_q & ~rwait_q;
+  assign queue_room = (queue_count_q < 2'(QueueDepth));
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_direct
+    assign ready_direct[g] = ready_valid_i[g] && !rwait_q[ready_entry_i[g]];
+  end
+
+  assign direct       = queue_room && !ret_valid && (|ready_direct);
+  assign direct_group = !ready_direct[0];
+  assign direct_idx   = ready_entry_i[direct_group];
+  assign push         = (queue_room && ret_valid) || direct;
+  assign push_idx     = direct ? direct_idx : ret_idx;
 
   sf_host_pick #(
       .N(Depth)
@@ -175,7 +200,7 @@ module sf_host_rd_table
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (ret_req),
-      .advance_i(push),
+      .advance_i(push && !direct),
       .valid_o  (ret_valid),
       .idx_o    (ret_idx)
   );
@@ -202,7 +227,7 @@ module sf_host_rd_table
       insert_offered_now |= load[g] && (disp_idx[g] == dtail_idx);
     end
     insert_granted_now = granted_now(grant_i, offer_q, dtail_idx);
-    insert_rsel_now    = push && (ret_idx == rtail_idx);
+    insert_rsel_now    = push && (push_idx == rtail_idx);
   end
 
   // Next state of the entries
@@ -261,9 +286,9 @@ module sf_host_rd_table
 
     // Return queue push, which releases the return successor
     if (push) begin
-      rsel_d[ret_idx] = 1'b1;
-      if (rnext_valid_q[ret_idx]) begin
-        rwait_d[rnext_q[ret_idx]] = 1'b0;
+      rsel_d[push_idx] = 1'b1;
+      if (rnext_valid_q[push_idx]) begin
+        rwait_d[rnext_q[push_idx]] = 1'b0;
       end
     end
 
@@ -297,7 +322,7 @@ module sf_host_rd_table
         hold_d[cand_entry]    = 1'b0;
         dtail_d[cand_entry]   = 1'b0;
       end else begin
-        offered_d[cand_entry] = 1'b0;
+        offered_d[cand_entry] = |insert_load;
         granted_d[cand_entry] = 1'b0;
         ready_d[cand_entry]   = 1'b0;
         wait_d[cand_entry]    = dtail_found && !offered_q[dtail_idx] && !insert_offered_now;
@@ -384,6 +409,12 @@ module sf_host_rd_table
         offer_d[g].addr = addr_q[disp_idx[g]];
         offer_d[g].hold = hold_q[disp_idx[g]] &&
             !granted_now(grant_i, offer_q, dprev_q[disp_idx[g]]);
+      end else if (insert_load[g]) begin
+        offer_d[g].valid = 1'b1;
+        offer_d[g].entry = cand_entry;
+        offer_d[g].prev  = dtail_idx;
+        offer_d[g].addr  = insert_addr_i;
+        offer_d[g].hold  = 1'b0;
       end else if (grant_i[g]) begin
         offer_d[g].valid = 1'b0;
         offer_d[g].hold  = 1'b0;
@@ -413,7 +444,16 @@ module sf_host_rd_table
     queue_head_d  = queue_head_q;
     queue_tail_d  = queue_tail_q;
     queue_count_d = queue_count_q;
-    if (push) begin
+    // A direct line is never an error read and always has the two beats of a line
+    if (direct) begin
+      queue_d[queue_tail_q].cand.entry = direct_idx;
+      queue_d[queue_tail_q].cand.group = direct_group;
+      queue_d[queue_tail_q].cand.err   = 1'b0;
+      queue_d[queue_tail_q].cand.slot  = ready_slot_i[direct_group];
+      queue_d[queue_tail_q].cand.resp  = ready_slverr_i[direct_group] ? AXI_SLVERR : AXI_OKAY;
+      queue_d[queue_tail_q].cand.len   = LenWidth'(BeatsPerLine - 1);
+      queue_d[queue_tail_q].id         = id_q[direct_idx];
+    end else if (push) begin
       queue_d[queue_tail_q].cand.entry = ret_idx;
       queue_d[queue_tail_q].cand.group = group_q[ret_idx];
       queue_d[queue_tail_q].cand.err   = err_q[ret_idx];
@@ -421,7 +461,9 @@ module sf_host_rd_table
       queue_d[queue_tail_q].cand.resp  = resp_q[ret_idx];
       queue_d[queue_tail_q].cand.len   = len_q[ret_idx];
       queue_d[queue_tail_q].id         = id_q[ret_idx];
-      queue_tail_d                     = !queue_tail_q;
+    end
+    if (push) begin
+      queue_tail_d = !queue_tail_q;
     end
     if (move_i) begin
       queue_head_d = !queue_head_q;
@@ -457,7 +499,11 @@ module sf_host_rd_table
   `SF_ASSERT(ReturnTailUnique, $onehot0(rtail_hit), clk_i, rst_ni)
   `SF_ASSERT_NEVER(MoveEmpty, move_i && (queue_count_q == '0), clk_i, rst_ni)
   `SF_ASSERT(QueueCountInRange, queue_count_q <= 2'(QueueDepth), clk_i, rst_ni)
-  `SF_ASSERT_NEVER(ReturnBeforeReady, push && !ready_q[ret_idx], clk_i, rst_ni)
+  `SF_ASSERT_NEVER(ReturnBeforeReady, push && !direct && !ready_q[ret_idx], clk_i, rst_ni)
+  `SF_ASSERT_NEVER(DirectErrorRead, direct && err_q[direct_idx], clk_i, rst_ni)
+  `SF_ASSERT_NEVER(DirectWrongSlot, direct && (slot_q[direct_idx] != ready_slot_i[direct_group]),
+                   clk_i, rst_ni)
+  `SF_ASSERT_NEVER(InsertLoadTwice, insert_load == '1, clk_i, rst_ni)
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_check
     `SF_ASSERT_NEVER(ReadyUngranted, ready_valid_i[g] && !granted_q[ready_entry_i[g]], clk_i,
@@ -469,5 +515,7 @@ module sf_host_rd_table
 
   `SF_COVER(OfferHeld, offer_q[0].valid && offer_q[0].hold, clk_i, rst_ni)
   `SF_COVER(TwoOffers, offer_valid_o[0] && offer_valid_o[1], clk_i, rst_ni)
+  `SF_COVER(InsertIntoOffer, |insert_load, clk_i, rst_ni)
+  `SF_COVER(ReadyIntoQueue, direct, clk_i, rst_ni)
 
 endmodule

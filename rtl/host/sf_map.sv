@@ -1,6 +1,6 @@
-// Line address decode to group and DRAM coordinates.
-// Stage 1 picks every coordinate bit from the line address with its select and checks capacity.
-// Stage 2 XORs the masked row into the bank group and bank bits and clears unpopulated bits.
+// Line address decode to group and DRAM coordinates, registered once.
+// Every coordinate bit is picked from the line address with its select, the masked row is XORed
+// into the bank group and bank bits, unpopulated bits are cleared and the capacity is checked.
 // The population masks are registered from POP, so POP and the map change only while idle.
 `include "sf_assert.svh"
 
@@ -81,9 +81,11 @@ module sf_map
     return 1'b0;
   endfunction
 
-  logic       group_d;
-  dram_addr_t raw_d;
-  logic       decerr_d;
+  logic                      group_d;
+  dram_addr_t                raw_d;
+  dram_addr_t                addr_d;
+  logic                      decerr_d;
+  logic       [RowWidth-1:0] row_masked;
 
   always_comb begin
     group_d = select_bit(line_addr_i, map_cfg_i.group_sel);
@@ -105,77 +107,49 @@ module sf_map
     decerr_d = |(line_addr_i & cap_mask_q);
   end
 
-  // Stage 1
-  logic                       s1_valid_q;
-  logic                       s1_group_q;
-  dram_addr_t                 s1_raw_q;
-  logic                       s1_decerr_q;
-  logic       [MetaWidth-1:0] s1_meta_q;
+  // Row hash into bank group and bank
+  always_comb begin
+    row_masked  = raw_d.row & row_mask_q;
+    addr_d.rank = raw_d.rank & rank_mask_q;
+    addr_d.row  = row_masked;
+    addr_d.col  = raw_d.col;
+    for (int unsigned i = 0; i < BgWidth; i++) begin
+      addr_d.bg[i] = (raw_d.bg[i] ^ (^(row_masked & map_cfg_i.bg_xor[i]))) & bg_mask_q[i];
+    end
+    for (int unsigned i = 0; i < BankWidth; i++) begin
+      addr_d.bank[i] = (raw_d.bank[i] ^ (^(row_masked & map_cfg_i.bank_xor[i]))) & bank_mask_q[i];
+    end
+  end
+
+  // Output register
+  logic                       valid_q;
+  logic                       group_q;
+  dram_addr_t                 addr_q;
+  logic                       decerr_q;
+  logic       [MetaWidth-1:0] meta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= valid_i;
+      valid_q <= valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      s1_group_q  <= group_d;
-      s1_raw_q    <= raw_d;
-      s1_decerr_q <= decerr_d;
-      s1_meta_q   <= meta_i;
+      group_q  <= group_d;
+      addr_q   <= addr_d;
+      decerr_q <= decerr_d;
+      meta_q   <= meta_i;
     end
   end
 
-  // Row hash into bank group and bank
-  dram_addr_t s2_addr_d;
-  logic [RowWidth-1:0] row_masked;
-
-  always_comb begin
-    row_masked     = s1_raw_q.row & row_mask_q;
-    s2_addr_d.rank = s1_raw_q.rank & rank_mask_q;
-    s2_addr_d.row  = row_masked;
-    s2_addr_d.col  = s1_raw_q.col;
-    for (int unsigned i = 0; i < BgWidth; i++) begin
-      s2_addr_d.bg[i] = (s1_raw_q.bg[i] ^ (^(row_masked & map_cfg_i.bg_xor[i]))) & bg_mask_q[i];
-    end
-    for (int unsigned i = 0; i < BankWidth; i++) begin
-      s2_addr_d.bank[i] = (s1_raw_q.bank[i] ^ (^(row_masked & map_cfg_i.bank_xor[i])))
-                        & bank_mask_q[i];
-    end
-  end
-
-  // Stage 2
-  logic                       s2_valid_q;
-  logic                       s2_group_q;
-  dram_addr_t                 s2_addr_q;
-  logic                       s2_decerr_q;
-  logic       [MetaWidth-1:0] s2_meta_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_group_q  <= s1_group_q;
-      s2_addr_q   <= s2_addr_d;
-      s2_decerr_q <= s1_decerr_q;
-      s2_meta_q   <= s1_meta_q;
-    end
-  end
-
-  assign valid_o  = s2_valid_q;
-  assign group_o  = s2_group_q;
-  assign addr_o   = s2_addr_q;
-  assign decerr_o = s2_decerr_q;
-  assign meta_o   = s2_meta_q;
+  assign valid_o  = valid_q;
+  assign group_o  = group_q;
+  assign addr_o   = addr_q;
+  assign decerr_o = decerr_q;
+  assign meta_o   = meta_q;
 
   `SF_ASSERT_KNOWN(MapOutKnown, valid_o ? {group_o, addr_o, decerr_o} : '0, clk_i, rst_ni)
   `SF_ASSERT(MapRankPopulated, !valid_o || ((addr_o.rank & ~rank_mask_q) == '0), clk_i, rst_ni)
