@@ -166,7 +166,7 @@ pipeline and no retry runs.
 Aligner
 =======
 
-Each record goes into a 64-entry queue in issue order with its issue cycle.
+Each record goes into a 64-entry queue in issue order with its deadline.
 Each channel keeps a FIFO of the indices of the records that expect it.
 Because bursts return in command order, a burst always belongs to the head of
 its channel's FIFO, and it is written into that channel's burst buffer (an
@@ -179,20 +179,31 @@ an orphan.
 
 The issue stage retires reads in the order of the records, so the retired
 records are always the oldest ones, and sf_align only counts them
-(``retire_i`` adds one, a release takes one). The head record leaves when it
-has retired and all its expected channels have data, or when it has retired
-and ``rd_lat_max`` cycles have passed since issue, with the late channels in
-``missing_mask``. A leaving record reads all five burst buffers at its index,
-and channels without data read as zero. For a read issued in cycle t that
-retires in cycle t + r, the stripe is on ``stripe_valid_o`` in cycle
+(``retire_i`` adds one, a release takes one). The burst buffers are read at
+the head record every cycle, so the head's bursts wait on the buffer outputs.
+A burst that lands for the next head is also caught in a bypass register,
+because the buffer read of that cycle misses it. Beside them we keep
+registered flags for the head: which channels are in, and whether it may
+leave, which is once all its expected channels are in or ``rd_lat_max``
+cycles have passed since issue. The flags are worked out a cycle ahead for
+the head and for its successor, so the release itself only ANDs registers
+with ``retire_i``. The head leaves in a cycle where it may leave and has
+retired, and channels that are not in read as zero and are set in
+``missing_mask``. For a read issued in cycle t that retires in cycle t + r,
+the stripe is on ``stripe_valid_o`` in cycle
 
-``t + max(r, max over expected c of rd_lat[c]) + 2``
+``t + max(r, max over expected c of rd_lat[c]) + 1``
 
-or, with a channel missing, ``t + max(r, rd_lat_max) + 2``. Stripes leave in
+or, with a channel missing, ``t + max(r, rd_lat_max) + 1``. Stripes leave in
 issue order, one per cycle at most. An MRR record leaves the same way on
-``mrr_valid_o`` with bits 7:0 of each channel's burst. The retirement pulse
-is bypassed into the release decision, so a read whose data is already in
-leaves two cycles after it retires.
+``mrr_valid_o`` with bits 7:0 of each channel's burst. ``retire_i`` arrives a
+cycle after the retirement and goes straight into the release, so a read
+whose data is already in leaves in that cycle. A read therefore stays at most
+``rd_lat_max + 1`` cycles, and 64 records cover a read in every cycle at the
+largest ``RD_LAT_MAX``. The record array is written from a register a cycle
+after the push, and the successor lookup reads that register until then, so
+``exp_valid_i`` drives a handful of flops instead of the write enables of 64
+records.
 
 Unretired records stay until ``flush_i``, which drops every record and burst
 held. Data arriving while ``flush_i`` is high is dropped without an orphan

@@ -4,3 +4,4 @@ ${SF_ROOT}/rtl/issue/sf_issue_replay.sv
 ${SF_ROOT}/rtl/issue/sf_issue_read_order.sv
 ${SF_ROOT}/rtl/issue/sf_issue_retry.sv
 ${SF_ROOT}/rtl/issue/sf_issue.sv
+${SF_ROOT}/rtl/issue/sf_issue_power.sv

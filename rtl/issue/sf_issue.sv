@@ -32,11 +32,20 @@ module sf_issue
     output logic                      banks_closed_o,
     input  logic       [MaxRanks-1:0] close_ok_i,
 
+    // Power gate
+    input  logic                   power_stop_i,
+    input  logic [NumChannels-1:0] row_mask_i,
+    output logic                   issue_busy_o,
+    output logic                   retry_busy_o,
+
     // Init-list player
-    input  logic     inj_valid_i,
-    input  inj_cmd_t inj_cmd_i,
-    output logic     inj_ready_o,
-    output logic     player_rewind_o,
+    input  logic        inj_valid_i,
+    input  inj_cmd_t    inj_cmd_i,
+    output logic        inj_ready_o,
+    input  player_pos_t inj_pos_i,
+    output logic        player_rewind_o,
+    output player_pos_t player_rewind_pos_o,
+    output logic        player_held_o,
 
     // Write data: buffer reads, then parity and encode on the way out
     output logic                                       wdb_rd_en_o,
@@ -121,7 +130,7 @@ module sf_issue
     end
   end
 
-  assign inj_ready_o = !inj_conflict && retry_accept;
+  assign inj_ready_o = !inj_conflict && retry_accept && !power_stop_i;
   assign inj_place   = inj_valid_i && inj_ready_o;
 
   // Scheduler commands taken; during a retry they are dropped and handed back at once
@@ -155,7 +164,7 @@ module sf_issue
       phy_row_d[c] = '0;
       phy_col_d[c] = '0;
       if (service_mask[c]) begin
-        if (sched_row_take) begin
+        if (sched_row_take && row_mask_i[c]) begin
           phy_row_d[c] = row_cmd_i;
         end
         if (sched_col_take) begin
@@ -281,6 +290,8 @@ module sf_issue
   logic                             sweep_start;
   logic                             sweep_busy;
   logic                             player_requeue;
+  player_pos_t                      player_requeue_pos;
+  logic                             player_held;
   logic                             sweep_col_valid;
   entry_id_t                        sweep_col;
   phy_row_t                         sweep_row;
@@ -304,6 +315,7 @@ module sf_issue
       .ca_window_i         (phy_cfg_i.ca_window),
       .src_i               (replay_src),
       .cmd_i               (replay_cmd),
+      .player_pos_i        (inj_pos_i),
       .put_idx_o           (replay_put_idx),
       .freeze_i            (retry_freeze),
       .wr_retire_valid_o   (wr_retire_valid_o),
@@ -318,6 +330,8 @@ module sf_issue
       .col_requeue_o       (sweep_col),
       .row_requeue_o       (sweep_row),
       .player_requeue_o    (player_requeue),
+      .player_requeue_pos_o(player_requeue_pos),
+      .player_held_o       (player_held),
       .busy_o              (replay_busy)
   );
 
@@ -422,18 +436,24 @@ module sf_issue
   assign col_requeue_o       = drop_col_q ? drop_col_entry_q : sweep_col;
   assign row_requeue_o       = (drop_row_q.op != ROW_NOP) ? drop_row_q : sweep_row;
 
-  // The player rewinds once per retry that caught one of its commands
-  logic player_seen_q;
-  logic sweep_busy_q;
+  // The player rewinds once per retry that caught one of its commands, to the oldest of them.
+  // The sweep runs oldest first, so that is the first one it returns.
+  logic        player_seen_q;
+  player_pos_t player_first_q;
+  logic        sweep_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      player_seen_q <= 1'b0;
-      sweep_busy_q  <= 1'b0;
+      player_seen_q  <= 1'b0;
+      player_first_q <= '0;
+      sweep_busy_q   <= 1'b0;
     end else begin
       sweep_busy_q <= sweep_busy;
       if (player_requeue) begin
         player_seen_q <= 1'b1;
+        if (!player_seen_q) begin
+          player_first_q <= player_requeue_pos;
+        end
       end else if (!sweep_busy && sweep_busy_q) begin
         player_seen_q <= 1'b0;
       end
@@ -441,7 +461,11 @@ module sf_issue
   end
 
   assign player_rewind_o = !sweep_busy && sweep_busy_q && player_seen_q;
+  assign player_rewind_pos_o = player_first_q;
+  assign player_held_o = player_held || retry_busy;
   assign align_flush_o = flush;
+  assign issue_busy_o = sched_col_take || sched_row_take || inj_place || close_valid;
+  assign retry_busy_o = retry_busy;
   assign idle_o          = !replay_busy && !wrdata_busy && !sweep_busy && !retry_busy
                            && !read_order_busy && !exp_retire_q;
 
@@ -454,6 +478,9 @@ module sf_issue
   `SF_ASSERT_NEVER(RowRequeueCollision, (drop_row_q.op != ROW_NOP) && (sweep_row.op != ROW_NOP),
                    clk_i, rst_ni)
   `SF_ASSERT_NEVER(CloseWithSchedule, close_valid && (sched_row_take || inj_place), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(PowerCmdDropped,
+                   !retry_accept && (row_cmd_i.op inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}),
+                   clk_i, rst_ni)
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_chan_check
     `SF_ASSERT_NEVER(

@@ -35,4 +35,8 @@ package sf_issue_pkg;
 
   localparam int unsigned ReplayCmdWidth = $bits(replay_cmd_t);
 
+  // Init-list entry and rank of a player command
+  localparam int unsigned PlayerPosWidth = InitAddrWidth + RankWidth;
+  typedef logic [PlayerPosWidth-1:0] player_pos_t;
+
 endpackage

@@ -18,6 +18,7 @@ module sf_issue_replay
     // Commands presented in this cycle, on the PHY in the next
     input  replay_src_t                      src_i,
     input  replay_cmd_t                      cmd_i,
+    input  player_pos_t                      player_pos_i,
     output logic        [ReplayIdxWidth-1:0] put_idx_o,
 
     // Retirement
@@ -30,12 +31,14 @@ module sf_issue_replay
     input  logic      [ReplayIdxWidth-1:0] read_retire_idx_i,
 
     // Return of the window after an alert
-    input  logic      sweep_start_i,
-    output logic      sweep_busy_o,
-    output logic      col_requeue_valid_o,
-    output entry_id_t col_requeue_o,
-    output phy_row_t  row_requeue_o,
-    output logic      player_requeue_o,
+    input  logic        sweep_start_i,
+    output logic        sweep_busy_o,
+    output logic        col_requeue_valid_o,
+    output entry_id_t   col_requeue_o,
+    output phy_row_t    row_requeue_o,
+    output logic        player_requeue_o,
+    output player_pos_t player_requeue_pos_o,
+    output logic        player_held_o,
 
     output logic busy_o
 );
@@ -90,6 +93,15 @@ module sf_issue_replay
   always_ff @(posedge clk_i) begin
     if (src_i.col && (cmd_i.col.op == COL_WR)) begin
       wr_entry_q[put_idx] <= cmd_i.col.entry;
+    end
+  end
+
+  // Init-list positions of the player commands, for the rewind
+  player_pos_t [ReplayDepth-1:0] player_pos_q;
+
+  always_ff @(posedge clk_i) begin
+    if (src_i.player) begin
+      player_pos_q[put_idx] <= player_pos_i;
     end
   end
 
@@ -208,6 +220,8 @@ module sf_issue_replay
   assign col_requeue_o = read_cmd.col.entry;
   assign row_requeue_o = requeue_row ? read_cmd.row : '0;
   assign player_requeue_o = sweep_out_q && player_q[sweep_out_idx_q];
+  assign player_requeue_pos_o = player_pos_q[sweep_out_idx_q];
+  assign player_held_o = |player_q;
   assign sweep_busy_o = sweep_q;
   assign busy_o = (|col_q) || (|row_q) || (|player_q);
 

@@ -95,10 +95,12 @@ module sf_issue_retry
     end else begin
       if (row_issue_i.op == ROW_ACT) begin
         rank_open_q[row_issue_i.rank] <= 1'b1;
-      end else if (row_issue_i.op inside {ROW_PREAB, ROW_REFAB, ROW_RFMAB}) begin
-        // REFab and RFMab need every bank closed, so the rank has nothing left open
+      end else if (row_issue_i.op inside {ROW_PREAB, ROW_REFAB, ROW_RFMAB, ROW_PDE, ROW_SRE}) begin
+        // These all need every bank closed, so the rank has nothing left open. A rank whose PDX
+        // or SRX some DIMMs dropped therefore gets no recovery PREab while they still sleep.
         rank_open_q[row_issue_i.rank] <= 1'b0;
-      end else if (row_issue_i.op inside {ROW_PDE, ROW_SRE}) begin
+      end
+      if (row_issue_i.op inside {ROW_PDE, ROW_SRE}) begin
         rank_asleep_q[row_issue_i.rank] <= 1'b1;
       end else if (row_issue_i.op inside {ROW_PDX, ROW_SRX}) begin
         rank_asleep_q[row_issue_i.rank] <= 1'b0;

@@ -2,7 +2,9 @@
 // Entries are prefetched from the init-list RAM into a two-entry queue so that
 // an entry with no wait is followed in the next cycle. The current entry sends
 // one command per set rank to every group in its subchannel mask, then counts
-// its wait before the next entry starts.
+// its wait before the next entry starts. Every command carries its position
+// (entry and rank), and a retry rewinds us to the first position a group had
+// not retired, skipping what each group already holds as final.
 `include "sf_assert.svh"
 
 module sf_rebuild_player
@@ -20,10 +22,13 @@ module sf_rebuild_player
     input  logic [InitEntryWidth-1:0] rd_data_i,
 
     // Commands to the issue stages
-    output logic     [NumGroups-1:0] inj_valid_o,
-    output inj_cmd_t [NumGroups-1:0] inj_cmd_o,
-    input  logic     [NumGroups-1:0] inj_ready_i,
-    input  logic     [NumGroups-1:0] rewind_i,
+    output logic     [NumGroups-1:0]                              inj_valid_o,
+    output inj_cmd_t [NumGroups-1:0]                              inj_cmd_o,
+    input  logic     [NumGroups-1:0]                              inj_ready_i,
+    output logic     [NumGroups-1:0][InitAddrWidth+RankWidth-1:0] inj_pos_o,
+    input  logic     [NumGroups-1:0]                              rewind_i,
+    input  logic     [NumGroups-1:0][InitAddrWidth+RankWidth-1:0] rewind_pos_i,
+    input  logic     [NumGroups-1:0]                              held_i,
 
     output logic busy_o,
     output logic done_o
@@ -33,6 +38,7 @@ module sf_rebuild_player
   localparam int unsigned QueueCount = $clog2(PrefetchDepth + 1);
   localparam int unsigned WaitWidth = 16;
   localparam int unsigned ColOpBase = 16;
+  localparam int unsigned PosWidth = InitAddrWidth + RankWidth;
 
   // Entry fields
   typedef struct packed {
@@ -59,10 +65,15 @@ module sf_rebuild_player
   endfunction
 
   logic busy_q, busy_d;
+  logic settle_q, settle_d;
   logic done_q, done_d;
   logic [InitAddrWidth:0] length_q, length_d;
   logic [InitAddrWidth:0] fetch_q, fetch_d;
   logic pending_q;
+  logic [InitAddrWidth:0] pop_idx_q, pop_idx_d;
+  logic [InitAddrWidth-1:0] cur_idx_q, cur_idx_d;
+  logic [NumGroups-1:0] final_valid_q, final_valid_d;
+  logic [NumGroups-1:0][PosWidth-1:0] final_pos_q, final_pos_d;
 
   init_entry_t cur_q, cur_d;
   logic cur_valid_q, cur_valid_d;
@@ -86,7 +97,10 @@ module sf_rebuild_player
   logic                             entry_done;
   logic                             advance;
   logic                             rewind;
-  logic                             no_commands;
+  logic        [      PosWidth-1:0] position;
+  logic        [     NumGroups-1:0] skip;
+  logic        [     NumGroups-1:0] sent;
+  logic        [ InitAddrWidth-1:0] restart;
 
   // Lowest rank still to send
   assign rank_onehot = ranks_left_q & ~(ranks_left_q - 1'b1);
@@ -127,16 +141,35 @@ module sf_rebuild_player
     end
   end
 
-  assign no_commands = !sends_command(cur_q.opcode, cur_q.rank_mask, cur_q.sub_mask);
-  assign inj_valid_o = (cur_valid_q && !waiting_q && ranks_left_q != '0) ? cur_q.sub_mask & ~sent_q : '0;
+  // Positions a group already holds as final are skipped after a rewind
+  assign position = {cur_idx_q, rank};
+  always_comb begin
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      skip[g] = final_valid_q[g] && position <= final_pos_q[g];
+      inj_pos_o[g] = position;
+    end
+  end
+
+  assign sent = sent_q | skip;
+  assign inj_valid_o = (cur_valid_q && !waiting_q && ranks_left_q != '0) ? cur_q.sub_mask & ~sent : '0;
   assign accepted = inj_valid_o & inj_ready_i;
-  assign rank_done = ((sent_q | accepted) & cur_q.sub_mask) == cur_q.sub_mask;
+  assign rank_done = ((sent | accepted) & cur_q.sub_mask) == cur_q.sub_mask;
   assign entry_done  = cur_valid_q && !waiting_q
                     && (ranks_left_q == '0 || (rank_done && ranks_left_q == rank_onehot));
 
   // The next entry may start in the cycle after the last command when there is
   // no wait, or in the cycle after the wait has run out.
-  assign rewind = rewind_i != '0 && cur_valid_q;
+  assign rewind = rewind_i != '0 && (busy_q || settle_q);
+
+  // Earliest entry any rewound group still needs
+  always_comb begin
+    restart = cur_idx_q;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (rewind_i[g] && rewind_pos_i[g][PosWidth-1:RankWidth] < restart) begin
+        restart = rewind_pos_i[g][PosWidth-1:RankWidth];
+      end
+    end
+  end
   assign advance = !rewind
                 && (!cur_valid_q
                     || (entry_done && cur_q.wait_cycles == '0)
@@ -146,7 +179,7 @@ module sf_rebuild_player
   assign queue_pop = advance && !queue_empty && busy_q;
 
   // Prefetch counts the read in flight, so the queue never overflows
-  assign fetch = busy_q && fetch_q < length_q
+  assign fetch = busy_q && !rewind && fetch_q < length_q
               && (queue_count + QueueCount'(pending_q) - QueueCount'(queue_pop))
                  < QueueCount'(PrefetchDepth);
   assign rd_en_o = fetch;
@@ -158,8 +191,8 @@ module sf_rebuild_player
   ) u_prefetch (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .flush_i(!busy_q),
-      .push_i (pending_q),
+      .flush_i(!busy_q || rewind),
+      .push_i (pending_q && !rewind),
       .data_i (rd_data_i),
       .pop_i  (queue_pop),
       .data_o (queue_head),
@@ -170,16 +203,28 @@ module sf_rebuild_player
 
   // Sequencing
   always_comb begin
-    busy_d       = busy_q;
-    done_d       = done_q;
-    length_d     = length_q;
-    fetch_d      = fetch_q + (InitAddrWidth + 1)'(fetch);
-    cur_d        = cur_q;
-    cur_valid_d  = cur_valid_q;
-    ranks_left_d = ranks_left_q;
-    sent_d       = sent_q;
-    waiting_d    = waiting_q;
-    wait_d       = wait_q;
+    busy_d        = busy_q;
+    settle_d      = settle_q;
+    done_d        = done_q;
+    pop_idx_d     = pop_idx_q + (InitAddrWidth + 1)'(queue_pop);
+    cur_idx_d     = cur_idx_q;
+    final_valid_d = final_valid_q;
+    final_pos_d   = final_pos_q;
+    length_d      = length_q;
+    fetch_d       = fetch_q + (InitAddrWidth + 1)'(fetch);
+    cur_d         = cur_q;
+    cur_valid_d   = cur_valid_q;
+    ranks_left_d  = ranks_left_q;
+    sent_d        = sent_q;
+    waiting_d     = waiting_q;
+    wait_d        = wait_q;
+
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (accepted[g]) begin
+        final_valid_d[g] = 1'b1;
+        final_pos_d[g]   = position;
+      end
+    end
 
     if (cur_valid_q && !waiting_q && ranks_left_q != '0) begin
       if (rank_done) begin
@@ -202,64 +247,95 @@ module sf_rebuild_player
       cur_valid_d = queue_pop;
       if (queue_pop) begin
         cur_d = next_entry;
+        cur_idx_d = pop_idx_q[InitAddrWidth-1:0];
         ranks_left_d = sends_command(next_entry.opcode, next_entry.rank_mask, next_entry.sub_mask) ?
             next_entry.rank_mask : '0;
         sent_d = '0;
       end
       if (busy_q && !queue_pop && !pending_q && fetch_q == length_q) begin
-        busy_d = 1'b0;
-        done_d = 1'b1;
+        busy_d   = 1'b0;
+        settle_d = 1'b1;
       end
     end
 
-    // A retry sends the current entry again from its first rank
-    if (rewind) begin
-      ranks_left_d = no_commands ? '0 : cur_q.rank_mask;
-      sent_d       = '0;
-      waiting_d    = 1'b0;
-      cur_valid_d  = 1'b1;
+    // The list counts as done once no group holds an unretired command of ours
+    if (settle_q && held_i == '0) begin
+      settle_d = 1'b0;
+      done_d   = 1'b1;
     end
 
-    if (start_i && !busy_q) begin
+    // A retry refetches from the earliest entry a rewound group has not retired
+    if (rewind) begin
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        if (rewind_i[g]) begin
+          final_valid_d[g] = rewind_pos_i[g] != '0;
+          final_pos_d[g]   = rewind_pos_i[g] - 1'b1;
+        end
+      end
+      busy_d       = 1'b1;
+      settle_d     = 1'b0;
+      fetch_d      = {1'b0, restart};
+      pop_idx_d    = {1'b0, restart};
+      cur_idx_d    = restart;
+      cur_valid_d  = 1'b0;
+      ranks_left_d = '0;
+      sent_d       = '0;
+      waiting_d    = 1'b0;
+    end
+
+    if (start_i && !busy_o) begin
+      settle_d = 1'b0;
       done_d = length_i == '0;
       busy_d = length_i != '0;
       length_d    = (length_i > (InitAddrWidth + 1)'(InitListDepth))
                   ? (InitAddrWidth + 1)'(InitListDepth) : length_i;
       fetch_d = '0;
+      pop_idx_d = '0;
       cur_valid_d = 1'b0;
       waiting_d = 1'b0;
+      final_valid_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= 1'b0;
-      done_q       <= 1'b0;
-      length_q     <= '0;
-      fetch_q      <= '0;
-      pending_q    <= 1'b0;
-      cur_q        <= '0;
-      cur_valid_q  <= 1'b0;
-      ranks_left_q <= '0;
-      sent_q       <= '0;
-      waiting_q    <= 1'b0;
-      wait_q       <= '0;
+      busy_q        <= 1'b0;
+      settle_q      <= 1'b0;
+      done_q        <= 1'b0;
+      pop_idx_q     <= '0;
+      cur_idx_q     <= '0;
+      final_valid_q <= '0;
+      final_pos_q   <= '0;
+      length_q      <= '0;
+      fetch_q       <= '0;
+      pending_q     <= 1'b0;
+      cur_q         <= '0;
+      cur_valid_q   <= 1'b0;
+      ranks_left_q  <= '0;
+      sent_q        <= '0;
+      waiting_q     <= 1'b0;
+      wait_q        <= '0;
     end else begin
-      busy_q       <= busy_d;
-      done_q       <= done_d;
-      length_q     <= length_d;
-      fetch_q      <= fetch_d;
-      pending_q    <= fetch;
-      cur_q        <= cur_d;
-      cur_valid_q  <= cur_valid_d;
-      ranks_left_q <= ranks_left_d;
-      sent_q       <= sent_d;
-      waiting_q    <= waiting_d;
-      wait_q       <= wait_d;
+      busy_q        <= busy_d;
+      settle_q      <= settle_d;
+      done_q        <= done_d;
+      pop_idx_q     <= pop_idx_d;
+      cur_idx_q     <= cur_idx_d;
+      final_valid_q <= final_valid_d;
+      final_pos_q   <= final_pos_d;
+      length_q      <= length_d;
+      fetch_q       <= fetch_d;
+      pending_q     <= fetch;
+      cur_q         <= cur_d;
+      cur_valid_q   <= cur_valid_d;
+      ranks_left_q  <= ranks_left_d;
+      sent_q        <= sent_d;
+      waiting_q     <= waiting_d;
+      wait_q        <= wait_d;
     end
   end
 
-  assign busy_o = busy_q;
+  assign busy_o = busy_q || settle_q;
   assign done_o = done_q;
 
   // Assertions
@@ -273,10 +349,19 @@ module sf_rebuild_player
   end
   `SF_ASSERT_NEVER(PrefetchOverflow, pending_q && queue_full && !queue_pop, clk_i, rst_ni)
   `SF_ASSERT_NEVER(ReadWhenIdle, rd_en_o && !busy_q, clk_i, rst_ni)
-  `SF_ASSERT(DoneWhenIdle, done_q |-> !busy_q, clk_i, rst_ni)
+  `SF_ASSERT(DoneWhenIdle, done_q |-> !busy_o, clk_i, rst_ni)
+  for (genvar g = 0; g < NumGroups; g++) begin : g_rewind_assert
+    `SF_ASSERT_NEVER(
+        RewindAhead,
+        rewind_i[g] && cur_valid_q && rewind_pos_i[g][PosWidth-1:RankWidth] > cur_idx_q, clk_i,
+        rst_ni)
+  end
   `SF_COVER(BothGroupsAtOnce, accepted == 2'b11, clk_i, rst_ni)
   `SF_COVER(GroupsApart, inj_valid_o != '0 && accepted != '0 && accepted != inj_valid_o, clk_i,
             rst_ni)
   `SF_COVER(Rewound, rewind_i != '0 && busy_q, clk_i, rst_ni)
+  `SF_COVER(RewoundAfterList, rewind_i != '0 && settle_q, clk_i, rst_ni)
+  `SF_COVER(GroupSkipped, cur_valid_q && !waiting_q && ranks_left_q != '0 && skip != '0, clk_i,
+            rst_ni)
 
 endmodule

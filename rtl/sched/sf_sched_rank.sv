@@ -1,7 +1,9 @@
 // Rank controller of one group: refresh and RFM service, power-down, self-refresh and the
 // bank closing for a quiesce. Each rank offers at most one rank-level row command per cycle
 // with a priority level, and blocks ACTs or column commands to the banks it has to close.
-// Commands and blocks are registered, so they match the stage-1 view of the bank state.
+// Power-state commands don't go through the pick. We offer the first one to the issue stage's
+// power gate, which sends it into the row pipeline between two quiet windows. Commands and
+// blocks are registered, so they match the stage-1 view of the bank state.
 `include "sf_assert.svh"
 
 module sf_sched_rank
@@ -41,6 +43,7 @@ module sf_sched_rank
     // Rank-level commands
     output phy_row_t    [MaxRanks-1:0] rank_cmd_o,
     output rank_level_e [MaxRanks-1:0] rank_level_o,
+    output phy_row_t                   power_cmd_o,
 
     // Blocks and power state
     output logic [MaxRanks-1:0]               blk_act_rank_o,
@@ -69,6 +72,8 @@ module sf_sched_rank
   assign num_ranks = 3'd1 << (32'(pop_cfg_i.two_dimms) + 32'(pop_cfg_i.two_ranks));
 
   phy_row_t    [MaxRanks-1:0]               cmd_d;
+  phy_row_t    [MaxRanks-1:0]               power_d;
+  phy_row_t                                 power_cmd_d;
   rank_level_e [MaxRanks-1:0]               level_d;
   logic        [MaxRanks-1:0]               blk_act_rank_d;
   logic        [MaxRanks-1:0][MaxBanks-1:0] blk_act_sb_d;
@@ -100,6 +105,7 @@ module sf_sched_rank
       cmd_d[r] = '0;
       cmd_d[r].op = ROW_NOP;
       cmd_d[r].rank = RankWidth'(r);
+      power_d[r] = cmd_d[r];
       level_d[r] = RANK_NONE;
       blk_act_rank_d[r] = 1'b0;
       blk_act_sb_d[r] = '0;
@@ -153,13 +159,11 @@ module sf_sched_rank
         // Nothing is sent to a rank that is not populated
       end else if (in_sr_q[r]) begin
         if (!sched_cfg_i.sr_req[r] && exit_ok_i[r] && any_ok_i[r]) begin
-          cmd_d[r].op = ROW_SRX;
-          level_d[r]  = RANK_NORMAL;
+          power_d[r].op = ROW_SRX;
         end
       end else if (in_pd_q[r]) begin
         if (wake && exit_ok_i[r] && any_ok_i[r]) begin
-          cmd_d[r].op = ROW_PDX;
-          level_d[r]  = RANK_FORCED;
+          power_d[r].op = ROW_PDX;
         end
       end else if (target != TGT_NONE && same_bank) begin
         cmd_d[r].bank = sb_bank;
@@ -176,9 +180,12 @@ module sf_sched_rank
         blk_cas_sb_d[r][sb_bank] = forced;
       end else if (target != TGT_NONE) begin
         if (all_closed_i[r]) begin
-          if (target != TGT_CLOSE && all_act_ok_i[r] && any_ok_i[r] && ref_ok_i[r]) begin
-            cmd_d[r].op = (target == TGT_RFM) ? ROW_RFMAB : (target == TGT_SR) ? ROW_SRE : ROW_REFAB;
-            level_d[r] = level;
+          if (target == TGT_SR && all_act_ok_i[r] && any_ok_i[r] && ref_ok_i[r]) begin
+            power_d[r].op = ROW_SRE;
+          end else if (target != TGT_CLOSE && target != TGT_SR && all_act_ok_i[r] && any_ok_i[r]
+                       && ref_ok_i[r]) begin
+            cmd_d[r].op = (target == TGT_RFM) ? ROW_RFMAB : ROW_REFAB;
+            level_d[r]  = level;
           end
         end else if ((forced || !busy) && preab_ok_i[r]) begin
           cmd_d[r].op = ROW_PREAB;
@@ -188,8 +195,21 @@ module sf_sched_rank
         blk_cas_rank_d[r] = forced;
       end else if (enable_i && sched_cfg_i.pd_idle != '0 && idle_q[r] >= sched_cfg_i.pd_idle && !busy
                    && any_ok_i[r]) begin
-        cmd_d[r].op = ROW_PDE;
-        level_d[r]  = RANK_LOW;
+        // Precharge power-down, so a retry never has to close a rank that is asleep
+        if (all_closed_i[r]) begin
+          power_d[r].op = ROW_PDE;
+        end else if (preab_ok_i[r]) begin
+          cmd_d[r].op = ROW_PREAB;
+          level_d[r]  = RANK_LOW;
+        end
+      end
+    end
+
+    // First rank with a power-state command
+    power_cmd_d = power_d[0];
+    for (int r = MaxRanks - 1; r >= 0; r--) begin
+      if (power_d[r].op != ROW_NOP) begin
+        power_cmd_d = power_d[r];
       end
     end
   end
@@ -197,7 +217,8 @@ module sf_sched_rank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_cmd_o <= '0;
+      rank_cmd_o  <= '0;
+      power_cmd_o <= '0;
       for (int unsigned r = 0; r < MaxRanks; r++) begin
         rank_level_o[r] <= RANK_NONE;
       end
@@ -207,6 +228,7 @@ module sf_sched_rank
       blk_cas_sb_o   <= '0;
     end else begin
       rank_cmd_o     <= cmd_d;
+      power_cmd_o    <= power_cmd_d;
       rank_level_o   <= level_d;
       blk_act_rank_o <= blk_act_rank_d;
       blk_act_sb_o   <= blk_act_sb_d;
@@ -260,6 +282,10 @@ module sf_sched_rank
   assign self_refresh_o = in_sr_q;
 
   `SF_ASSERT_NEVER(PowerStateBoth, |(in_pd_q & in_sr_q), clk_i, rst_ni)
+  for (genvar r = 0; r < MaxRanks; r++) begin : g_power_assert
+    `SF_ASSERT_NEVER(PowerCmdPicked, rank_cmd_o[r].op inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX},
+                     clk_i, rst_ni)
+  end
   `SF_COVER(SelfRefreshEntered, |in_sr_q, clk_i, rst_ni)
   `SF_COVER(PowerDownEntered, |in_pd_q, clk_i, rst_ni)
 

@@ -34,6 +34,8 @@ module tb_issue;
   inj_cmd_t                                       inj_cmd;
   logic                                           inj_ready;
   logic                                           player_rewind;
+  sf_issue_pkg::player_pos_t                      player_rewind_pos;
+  logic                                           player_held;
 
   // Write path
   logic                                           wdb_rd_en;
@@ -95,7 +97,14 @@ module tb_issue;
       .inj_valid_i        (inj_valid),
       .inj_cmd_i          (inj_cmd),
       .inj_ready_o        (inj_ready),
+      .inj_pos_i          ('0),
+      .power_stop_i       (1'b0),
+      .row_mask_i         ('1),
+      .issue_busy_o       (),
+      .retry_busy_o       (),
       .player_rewind_o    (player_rewind),
+      .player_rewind_pos_o(player_rewind_pos),
+      .player_held_o      (player_held),
       .wdb_rd_en_o        (wdb_rd_en),
       .wdb_rd_slot_o      (wdb_rd_slot),
       .wdb_rd_data_i      (wdb_rd_data),
@@ -330,7 +339,7 @@ module tb_issue;
           at = max2(at, last_retire + 1);
           last_retire = at;
           reads[i].retire = at;
-          reads[i].leave = max2(max2(at + 2, cycle + reads[i].ready), last_leave + 1);
+          reads[i].leave = max2(max2(at + 1, cycle + reads[i].ready), last_leave + 1);
           last_leave = reads[i].leave;
         end
       end
@@ -440,7 +449,7 @@ module tb_issue;
           fail("stripe with no read");
         end else begin
           r = reads[0];
-          if (accounting ? (cycle > r.leave || cycle < r.retire + 2) : (r.leave != cycle)) begin
+          if (accounting ? (cycle > r.leave || cycle < r.retire + 1) : (r.leave != cycle)) begin
             fail($sformatf("read issued %0d left at %0d, expected %0d", r.issue, cycle, r.leave));
           end
           if (mrr_valid != r.mrr) fail("stripe kind");
@@ -517,7 +526,7 @@ module tb_issue;
     end
     r.missing = '0;
     r.retire = MaxCycles;
-    ready = 2;
+    ready = 1;
     for (int c = 0; c < NumChannels; c++) begin
       phy_col_t col;
       col = '0;
@@ -529,10 +538,10 @@ module tb_issue;
       if (mask[c]) begin
         if (silent[c] || rd_lat[c] > phy_cfg.rd_lat_max) begin
           r.missing[c] = 1'b1;
-          ready = max2(ready, phy_cfg.rd_lat_max + 2);
+          ready = max2(ready, phy_cfg.rd_lat_max + 1);
           if (!silent[c]) expected_orphans[c]++;
         end else begin
-          ready = max2(ready, rd_lat[c] + 2);
+          ready = max2(ready, rd_lat[c] + 1);
           r.data[c] = garbage[c] ? {20{32'hdead_beef}} : {32'(c), 8'(col.rank), 8'(col.bg), 8'(col.bank), 8'(col.col), {141{4'h3}}, 44'(t)};
         end
       end else if (garbage[c]) begin

@@ -48,6 +48,9 @@ module tb_regs;
   inj_cmd_t [NumGroups-1:0]               inj_cmd;
   logic [NumGroups-1:0]                   inj_ready = '1;
   logic [NumGroups-1:0]                   rewind = '0;
+  logic [NumGroups-1:0][InitAddrWidth+RankWidth-1:0] rewind_pos = '0;
+  logic [NumGroups-1:0][InitAddrWidth+RankWidth-1:0] player_pos;
+  logic [NumGroups-1:0]                   held = '0;
   logic [NumGroups-1:0]                   mrr_valid = '0;
   logic [NumGroups-1:0][NumChannels-1:0][7:0] mrr_data = '0;
   logic                                   rb_set_valid;
@@ -144,6 +147,9 @@ module tb_regs;
     .inj_cmd_o          (inj_cmd),
     .inj_ready_i        (inj_ready),
     .player_rewind_i    (rewind),
+    .player_pos_o       (player_pos),
+    .player_rewind_pos_i(rewind_pos),
+    .player_held_i      (held),
     .mrr_valid_i        (mrr_valid),
     .mrr_data_i         (mrr_data),
     .rb_set_valid_o     (rb_set_valid),
@@ -398,13 +404,15 @@ module tb_regs;
   typedef struct {
     longint unsigned cycle;
     inj_cmd_t        cmd;
+    int unsigned     pos;
   } seen_t;
 
   seen_t seen [NumGroups][$];
 
   always @(posedge clk) begin
     for (int g = 0; g < NumGroups; g++) begin
-      if (inj_valid[g] && inj_ready[g]) seen[g].push_back('{cycle: cycle, cmd: inj_cmd[g]});
+      if (inj_valid[g] && inj_ready[g])
+        seen[g].push_back('{cycle: cycle, cmd: inj_cmd[g], pos: int'(player_pos[g])});
     end
   end
 
@@ -560,7 +568,10 @@ module tb_regs;
       play_and_check(list, 1'b0, "backpressure");
     join_any
     disable fork;
-    inj_ready = '1;
+    // The jitter loop may have scheduled a last update in this time step
+    @(posedge clk);
+    inj_ready <= '1;
+    @(posedge clk);
     end_test();
   endtask
 
@@ -821,38 +832,72 @@ module tb_regs;
     end_test();
   endtask
 
-  // A retry rewind resends the current entry from its first rank at once
+  // A retry rewinds each group to its first unretired position; the list is done only once no
+  // group holds an unretired command
   task automatic test_rewind();
     entry_t      list[$];
     logic [31:0] status;
     int unsigned waited;
     int unsigned polls;
+    int unsigned sent_before [NumGroups];
     begin_test("player_rewind");
-    list.push_back('{1, 5'h1f, 1, 4'b0001, 2, 1, 18'h155, 0, 60});
-    list.push_back('{4, 5'h1f, 1, 4'b0001, 0, 0, 0, 0, 0});
+    list.push_back('{20, 5'h1f, 3, 4'b0001, 0, 0, (8'h11 << 8) | 8'd40, 0, 2});
+    list.push_back('{20, 5'h1f, 3, 4'b0011, 0, 0, (8'h22 << 8) | 8'd41, 0, 2});
+    list.push_back('{19, 5'h1f, 3, 4'b0001, 0, 0, 8'd46, 0, 60});
+    list.push_back('{4, 5'h1f, 3, 4'b0001, 0, 0, 0, 0, 0});
     load_list(list);
     for (int g = 0; g < NumGroups; g++) seen[g].delete();
+    held <= '1;
     wr(16'h0704, 32'(list.size()));
     wr(16'h0000, 32'h0000_0002);
+
+    // Entries 0 to 2 go out, then the player waits after the MRR
     waited = 0;
-    while (seen[0].size() == 0 && waited < 100) begin
+    while (seen[0].size() < 4 && waited < 200) begin
       @(posedge clk);
       waited++;
     end
-    repeat (20) @(posedge clk);
-    check(seen[0].size() == 1, "first entry sent once before the rewind");
-    rewind <= 2'b01;
+    repeat (10) @(posedge clk);
+    check(seen[0].size() == 4 && seen[1].size() == 4, "entries 0 to 2 sent before the rewind");
+    check(seen[0].size() == 4 && seen[0][2].pos == (1 << 2 | 1) && seen[0][3].pos == (2 << 2),
+          "positions of entry 1 rank 1 and entry 2");
+
+    // Group 0 lost entry 1 rank 1 and everything after it, group 1 lost nothing
+    for (int g = 0; g < NumGroups; g++) sent_before[g] = seen[g].size();
+    rewind     <= 2'b01;
+    rewind_pos[0] <= (InitAddrWidth + RankWidth)'(1 << 2 | 1);
     @(posedge clk);
     rewind <= '0;
-    repeat (6) @(posedge clk);
-    check(seen[0].size() == 2 && seen[0][1].cmd == expected_cmd(list[0], 0),
-          "rewind resends the current entry at once");
+    waited = 0;
+    while (seen[0].size() < sent_before[0] + 3 && waited < 300) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+    check(seen[0].size() == sent_before[0] + 3, $sformatf("group 0 resent %0d commands, expected 3",
+                                                     seen[0].size() - sent_before[0]));
+    check(seen[1].size() == sent_before[1] + 1, $sformatf("group 1 sent %0d commands after the rewind, expected 1",
+                                                     seen[1].size() - sent_before[1]));
+    if (seen[0].size() == sent_before[0] + 3) begin
+      check(seen[0][sent_before[0]].cmd == expected_cmd(list[1], 1), "group 0 resumes at entry 1 rank 1");
+      check(seen[0][sent_before[0] + 1].cmd == expected_cmd(list[2], 0), "group 0 resends the MRR");
+      check(seen[0][sent_before[0] + 2].cmd == expected_cmd(list[3], 0), "group 0 goes on with entry 3");
+    end
+    if (seen[1].size() == sent_before[1] + 1) begin
+      check(seen[1][sent_before[1]].cmd == expected_cmd(list[3], 0), "group 1 goes on with entry 3 alone");
+    end
+
+    // Done waits for the issue stages to retire what they hold
+    repeat (20) @(posedge clk);
+    rd(16'h0004, status);
+    check(status[0] && !status[1], "INIT_BUSY while a group holds unretired commands");
+    held <= '0;
     polls = 0;
     do begin
       rd(16'h0004, status);
       polls++;
     end while (!status[1] && polls < 200);
-    check(status[1], "list completes after the rewind");
+    check(status[1] && !status[0], "list completes once nothing is held");
     end_test();
   endtask
 
