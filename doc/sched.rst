@@ -51,19 +51,52 @@ older-same-bank matrix (one bit per pair of entries, set at allocation) gives
 every entry the answer to "is there an older eligible request, or an older row
 hit, in my bank" without comparing ages, so each bank gets its oldest row hit as
 the column candidate, and otherwise its oldest request as the row candidate (ACT
-when the bank is closed, PRE when another row is open). When a bank holds a
+when the bank is closed, PRE when another row is open). Row e of the matrix
+holds the older entries of the bank and column e the younger ones, so the bank
+summaries that an entry needs (any eligible hit, any over-age request, another
+pending hit for the page policy) are OR reductions over both. We never build a
+per-bank vector from the entries, because a loop that ORs each entry into its
+bank's bit turns into a chain through every entry. When a bank holds a
 request older than ``age_cap``, its oldest request is the only candidate, which
 stops a stream of hits from starving a miss. The candidate is then qualified by
 the bank's timing and tagged with an age class (log2 of its age, class 7 above
 the cap).
 
 Stage 2 takes one column command from the side of the current mode and one row
-command. It keeps only the oldest age class present and breaks ties with a
+command. The row command also comes from the side of the current mode, but when
+that side has none to send, an ACT of the other side may take the slot, so the
+rows of the next batch are open by the time the mode turns. The other side never
+sends a PRE, because the row it would close may still serve the current side. It keeps only the oldest age class present and breaks ties with a
 rotating priority, so "oldest first" holds to within a factor of two in age.
 The row slot goes, in this order, to a forced rank command (urgent refresh or
 RFM, self-refresh entry, quiesce close, power-down exit), an over-age request,
-a normal rank command (refresh due, self-refresh exit), any other ACT or PRE,
-and last a low-priority rank command (refresh pull-in, power-down entry).
+a normal rank command (refresh due, self-refresh exit), any other ACT or PRE of
+the current side, the ACT of a host read still in the enqueue stage (see
+below), an ACT of the other side, and last a low-priority rank command (refresh
+pull-in, power-down entry).
+
+Unloaded latency
+================
+
+A host read accepted in cycle t (``rd_req_valid_i`` and ``rd_req_ready_o``)
+sits in the enqueue stage in t+1, is a queue entry from t+2 and reaches stage 2
+through stage 1 in t+3. A read to a closed bank that holds no other entry of
+the read side does not wait for that: stage 2 takes its ACT straight from the
+enqueue stage in t+1, after every queue candidate and before a low-priority rank
+command, and filters it against the unseen picks like any other row command.
+The blocker is not known yet at that point, which does not matter for an ACT,
+because a blocking write goes to the same row.
+
+======================================== ================ =====================
+Bank state at acceptance                 ACT on the PHY   RD on the PHY
+======================================== ================ =====================
+open, row hit                            none             t+4
+closed, no other read entry in the bank  t+2              t+2+RCD (t+8)
+closed, other entries in the bank        t+4 or later     ACT+RCD
+another row open                         PRE t+4, ACT+RP  ACT+RCD
+======================================== ================ =====================
+
+The figures in parentheses are for DDR5-6400 (RCD of 6).
 
 Timing
 ======
@@ -96,11 +129,18 @@ Modes and page policy
 The group is in read mode or write mode. Read mode turns to write mode when the
 number of pending writes (host and maintenance) reaches ``wr_hi_wm`` or a write
 is older than ``age_cap``, and write mode turns back when the pending writes
-drop to ``wr_lo_wm`` or a read is older than ``age_cap``. Either switch waits
-until ``min_batch`` column commands have been sent in the current mode, except
-that a mode with nothing eligible gives way at once. We apply the minimum batch
-to read mode too because otherwise a steady write stream over the cap would
-switch modes before any read could be activated.
+drop to ``wr_lo_wm`` or a read is older than ``age_cap``. A mode also gives
+way when its own side is down to a trickle, with fewer than ``min_batch``
+requests pending while the other side has at least ``min_batch``. Either switch
+waits until ``min_batch`` column commands have been sent in the current mode,
+except that a mode with nothing eligible gives way at once. We apply the
+minimum batch to read mode too because otherwise a steady write stream over the
+cap would switch modes before any read could be activated.
+
+The trickle rule is for a read port that is held back by its return slots. Such
+a port refills the queue at the rate its R channel frees slots, one line every
+two cycles, so without the rule read mode would run at half rate until the
+write queue reached ``wr_hi_wm``.
 
 The page policy is applied to each column command: open never sets
 auto-precharge, closed always does, and adaptive sets it when no other pending
@@ -155,8 +195,10 @@ the next cycle, unless a host write to the line was enqueued after the step's
 read. In that case the write-back is dropped and the step reports
 ``MNT_DIRTY`` once that host write has retired. Otherwise the step reports
 ``MNT_WRITTEN``, or ``MNT_UE`` for a line that read uncorrectable, when its
-write-back retires. An uncorrectable line is still written back, with poison,
-so it reads UE until a host writes it. The poison flag travels in the top bit
+write-back retires. A rebuild step still writes an uncorrectable line back,
+with poison, so it reads UE until a host writes it. A patrol or demand scrub
+step that reads uncorrectable writes nothing and reports ``MNT_UE`` as soon
+as its data has arrived. The poison flag travels in the top bit
 of ``sched_col_t.slot`` of the maintenance WR, since the data buffer needs only
 five slot bits.
 
@@ -203,9 +245,10 @@ writes the line back with that pair set to the row and its count plus one
 (space-saving, so a tracked count never undercounts its row, and an untracked
 row has at most the lowest count). A count that reaches ``hot_threshold``
 marks the bank hot, which stops ACTs to it and asks for an urgent RFM. A
-retired RFM empties the lines of the banks it covers, and every
-``window_refs`` REFI intervals all lines are emptied (zero turns the window
-off). Because ACTs to one bank are at least RC apart, a line is never read
+retired RFM empties the lines of the banks it covers. Each rank also counts
+its retired refreshes in REFsb units (a REFab counts one per bank index), and
+when the count reaches ``window_refs`` refreshes the lines of that rank are
+emptied (zero turns the window off). Because ACTs to one bank are at least RC apart, a line is never read
 while its own update is in flight.
 
 Testbench
@@ -234,7 +277,7 @@ Results
 =======
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 20 fixed seeds of 20,000 cycles each, with ``+verilator+rand+reset+2``.
+and runs 21 fixed seeds of 20,000 cycles each, with ``+verilator+rand+reset+2``.
 The random runs draw the population (1, 2 or 4 ranks, 2 to 8 bank groups, 1
 to 4 banks), a timing set between the DDR5-4800 and DDR5-6400 values of the
 timing table, the page policy, watermarks, minimum batch, age cap, power-down
@@ -248,7 +291,7 @@ returned writes are common, and the ``late_enable`` runs hold ``CTRL.ENABLE``
 clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
 
-All 20 runs end with zero timing violations and zero scoreboard errors, every
+All 21 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
 acknowledge every bank was closed and no column command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four
@@ -259,16 +302,26 @@ Run                 Measure                                          Result
 =================== ================================================ ==========
 ``seq_read``        data-bus utilization, sequential reads, open     0.966
 ``seq_write``       data-bus utilization, sequential writes, open    0.962
-``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.957
-``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.973
-``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.956
+``seq_mix``         data-bus utilization, one reading and one        0.789
+                    writing port with the return-slot model
+``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.966
+``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.964
+``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.954
 =================== ================================================ ==========
 
-In the throughput runs the longest wait from enqueue to issue was 331 to 434
+The ``seq_mix`` run models the sequential mix of the top-level test for one
+group: one port reads with a quota of 32 return slots, each held from enqueue
+until the line has gone out on R (24 cycles after the RD at the earliest, one
+line every two cycles), and one port writes a line every two cycles, two banks
+ahead of the reads. The same traffic reached 0.762 before the trickle rule was
+added. Its limit is the read port, which never has more than 32 lines between
+enqueue and R.
+
+In the throughput runs the longest wait from enqueue to issue was 278 to 504
 cycles against an age cap of 512. The random runs are overloaded on purpose
 (about two requests offered per cycle, and the hot lines pile up in a few
 banks), so their longest wait measures the backlog of the busiest bank rather
-than the age cap. It ranged from 1,145 to 7,798 cycles against age caps of
+than the age cap. It ranged from 1,207 to 10,372 cycles against age caps of
 154 to 1,001, the longest in a retry run where one bank took most of the hot
 lines. In the runs with the thresholds set, the peak RAA count reached
 ``raa_mmt`` and the peak row count reached ``hot_threshold`` without passing

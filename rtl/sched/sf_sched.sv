@@ -63,6 +63,11 @@ module sf_sched
     input  logic                     banks_closed_i,
     output logic      [MaxRanks-1:0] close_ok_o,
 
+    // Power-state commands, sent by the issue stage's power gate
+    output phy_row_t power_want_o,
+    input  logic     power_send_i,
+    input  phy_row_t power_cmd_i,
+
     // Quiesce for a timing-set commit or a rebuild join
     input  logic quiesce_req_i,
     output logic quiesce_ack_o,
@@ -71,7 +76,8 @@ module sf_sched
     // Rebuild join: wake every rank, then one REFab per rank while quiesced
     input  logic join_i,
     input  logic join_refresh_i,
-    output logic join_refresh_done_o
+    output logic join_refresh_done_o,
+    output logic join_refresh_issue_o
 );
 
   localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1);
@@ -417,6 +423,7 @@ module sf_sched
   logic                                          rd_any_over;
   logic       [RdCountWidth-1:0]                 rd_pend_count;
   logic       [    MaxRanks-1:0]                 rd_rank_busy;
+  logic                                          rd_bank_idle;
 
   logic       [             2:0]                 rd_lookup_found;
   logic       [             2:0][RdIdxWidth-1:0] rd_lookup_idx;
@@ -499,7 +506,8 @@ module sf_sched
       .any_elig_o         (rd_any_elig),
       .any_over_o         (rd_any_over),
       .pend_count_o       (rd_pend_count),
-      .rank_busy_o        (rd_rank_busy)
+      .rank_busy_o        (rd_rank_busy),
+      .alloc_bank_idle_o  (rd_bank_idle)
   );
 
   // Write side
@@ -518,6 +526,7 @@ module sf_sched
   logic                                          wr_any_over;
   logic       [WrCountWidth-1:0]                 wr_pend_count;
   logic       [    MaxRanks-1:0]                 wr_rank_busy;
+  logic                                          wr_bank_idle;
 
   logic       [             1:0]                 wr_alloc_valid;
   logic       [             1:0][WrIdxWidth-1:0] wr_alloc_idx;
@@ -597,7 +606,8 @@ module sf_sched
       .any_elig_o         (wr_any_elig),
       .any_over_o         (wr_any_over),
       .pend_count_o       (wr_pend_count),
-      .rank_busy_o        (wr_rank_busy)
+      .rank_busy_o        (wr_rank_busy),
+      .alloc_bank_idle_o  (wr_bank_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -649,6 +659,7 @@ module sf_sched
       .row_pick_i    (row_q),
       .rank_cmd_o    (rank_cmd),
       .rank_level_o  (rank_level),
+      .power_cmd_o   (power_want_o),
       .blk_act_rank_o(blk_act_rank),
       .blk_act_sb_o  (blk_act_sb),
       .blk_cas_rank_o(blk_cas_rank),
@@ -708,12 +719,15 @@ module sf_sched
   logic       batch_long;
 
   // A mode runs at least min_batch column commands unless its side has nothing left to send.
-  // While its own side also holds over-age requests it runs four minimum batches.
+  // While its own side also holds over-age requests it runs four minimum batches. A mode whose
+  // side is down to a trickle (fewer than min_batch pending) gives way to a full other side,
+  // so a read port held back by its return slots doesn't keep the bus half idle.
   logic       own_elig;
   logic       other_elig;
   logic       own_over;
   logic       other_over;
   logic       watermark;
+  logic       trickle;
   logic       patient;
   logic       switch_mode;
 
@@ -723,10 +737,16 @@ module sf_sched
   assign other_over = write_mode_q ? rd_over_open : wr_any_over;
   assign watermark   = write_mode_q ? wr_pend_count <= sched_cfg_i.wr_lo_wm
                                     : wr_pend_count >= sched_cfg_i.wr_hi_wm;
+  assign trickle = write_mode_q
+      ? wr_pend_count < WrCountWidth'(sched_cfg_i.min_batch)
+        && rd_pend_count >= RdCountWidth'(sched_cfg_i.min_batch)
+      : rd_pend_count < RdCountWidth'(sched_cfg_i.min_batch)
+        && wr_pend_count >= WrCountWidth'(sched_cfg_i.min_batch);
   assign batch_done = batch_q >= sched_cfg_i.min_batch;
   assign batch_long = 8'(batch_q) >= {sched_cfg_i.min_batch, 2'b00} || batch_q == '1;
   assign patient = !own_over || batch_long;
-  assign switch_mode = other_elig && (!own_elig || (batch_done && patient && (watermark || other_over)));
+  assign switch_mode = other_elig && (!own_elig || (batch_done && patient
+                                                   && (watermark || other_over || trickle)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -759,6 +779,25 @@ module sf_sched
 
   assign pick_enable = running_q && !pick_stop_i && !stall_q && !quiesce_ack_q;
 
+  // A host read to an idle, closed bank may be activated from the enqueue stage, two cycles
+  // before its entry reaches stage 2. Its bank readiness is taken at acceptance, so it has the
+  // age of a stage-1 result and the pick filters it against the unseen picks as usual.
+  logic [FlatBankWidth-1:0] fresh_bank;
+  logic                     fresh_act;
+  logic                     enq_rd_act_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_rd_act_ok_q <= 1'b0;
+    end else begin
+      enq_rd_act_ok_q <= act_ok[flat_bank(rd_req_i.addr)];
+    end
+  end
+
+  assign fresh_bank = flat_bank(enq_rd_q.addr);
+  assign fresh_act  = enq_rd_q.valid && enq_rd_act_ok_q && rd_bank_idle && !bank_open[fresh_bank]
+                   && !write_mode_q && !read_hold_q;
+
   sf_sched_pick u_pick (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -785,6 +824,9 @@ module sf_sched
       .wr_other_hit_i(wr_other_hit),
       .wr_addr_i     (wr_addr),
       .wr_slot_i     (wr_slot),
+      .fresh_act_i   (fresh_act),
+      .fresh_addr_i  (enq_rd_q.addr),
+      .fresh_idx_i   (SideIdxWidth'(enq_rd_q.idx)),
       .rank_cmd_i    (rank_cmd),
       .rank_level_i  (rank_level),
       .faw_room_i    (faw_room),
@@ -908,6 +950,11 @@ module sf_sched
       row_next.cmd.op   = ROW_REFAB;
       row_next.cmd.rank = join_rank;
     end
+    if (power_send_i) begin
+      row_next       = '0;
+      row_next.valid = 1'b1;
+      row_next.cmd   = power_cmd_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -931,12 +978,16 @@ module sf_sched
     end
   end
 
+  assign join_refresh_issue_o = join_cmd_q && row_q.valid;
+
   assign join_refresh_done_o = join_refresh_i && join_seen_q && join_owed_q == '0
                             && join_gap_q == '0;
 
   `SF_ASSERT_NEVER(JoinRefreshBesidePick, join_send && (row_pick.valid || col_pick.valid), clk_i,
                    rst_ni)
   `SF_ASSERT_NEVER(JoinRefreshWithoutJoin, join_refresh_i && !join_i, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(PowerSendBesidePick,
+                   power_send_i && (row_pick.valid || col_pick.valid || join_send), clk_i, rst_ni)
   `SF_COVER(JoinRefreshSent, join_send, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
@@ -1003,7 +1054,7 @@ module sf_sched
       rst_ni)
 
   logic unused;
-  assign unused = ^{rd_retire_i.write, wr_retire_i.write, rd_pend_count, rd_lookup_found, rd_lookup_idx, rd_lookup_issued, rd_free_onehot, rd_valid[NumRdEntries-1:ReadQueueDepth],
+  assign unused = ^{wr_bank_idle, rd_retire_i.write, wr_retire_i.write, rd_lookup_found, rd_lookup_idx, rd_lookup_issued, rd_free_onehot, rd_valid[NumRdEntries-1:ReadQueueDepth],
                     wr_valid[NumWrEntries-1:WriteQueueDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
 
 endmodule

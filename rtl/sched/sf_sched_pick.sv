@@ -42,6 +42,13 @@ module sf_sched_pick
     input dram_addr_t [NumWrEntries-1:0]                wr_addr_i,
     input logic       [NumWrEntries-1:0][SlotWidth-1:0] wr_slot_i,
 
+    // ACT for a host read still in the enqueue stage; its column is not needed
+    input logic                    fresh_act_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dram_addr_t              fresh_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [SideIdxWidth-1:0] fresh_idx_i,
+
     // Rank-level commands and activate window
     input phy_row_t    [MaxRanks-1:0]      rank_cmd_i,
     input rank_level_e [MaxRanks-1:0]      rank_level_i,
@@ -261,16 +268,20 @@ module sf_sched_pick
   logic [NumWrEntries-1:0] wr_row_pri;
   logic [NumWrEntries-1:0] wr_row_old;
 
+  // The side out of mode may only open closed banks, and only when the side in mode has no
+  // row command, so the rows of the next batch are open by the time the mode turns
   assign rd_col_all = {NumRdEntries{col_allowed && !write_mode_i}} & rd_col_ready_i & rd_col_ok;
   assign rd_col_pri = rd_col_all & rd_col_top_i;
-  assign rd_row_all = {NumRdEntries{row_allowed && !write_mode_i}} & rd_row_ready_i & rd_row_ok;
-  assign rd_row_pri = rd_row_all & rd_row_top_i;
-  assign rd_row_old = rd_row_all & rd_row_over_i;
+  assign rd_row_all = {NumRdEntries{row_allowed}} & rd_row_ready_i & rd_row_ok
+                    & (write_mode_i ? rd_row_act_i : '1);
+  assign rd_row_pri = {NumRdEntries{!write_mode_i}} & rd_row_all & rd_row_top_i;
+  assign rd_row_old = {NumRdEntries{!write_mode_i}} & rd_row_all & rd_row_over_i;
   assign wr_col_all = {NumWrEntries{col_allowed && write_mode_i}} & wr_col_ready_i & wr_col_ok;
   assign wr_col_pri = wr_col_all & wr_col_top_i;
-  assign wr_row_all = {NumWrEntries{row_allowed && write_mode_i}} & wr_row_ready_i & wr_row_ok;
-  assign wr_row_pri = wr_row_all & wr_row_top_i;
-  assign wr_row_old = wr_row_all & wr_row_over_i;
+  assign wr_row_all = {NumWrEntries{row_allowed}} & wr_row_ready_i & wr_row_ok
+                    & (write_mode_i ? '1 : wr_row_act_i);
+  assign wr_row_pri = {NumWrEntries{write_mode_i}} & wr_row_all & wr_row_top_i;
+  assign wr_row_old = {NumWrEntries{write_mode_i}} & wr_row_all & wr_row_over_i;
 
   // ---------------------------------------------------------------------------
   // Rotating priority within the chosen class
@@ -527,6 +538,20 @@ module sf_sched_pick
   row_pick_t row_d;
   row_pick_t bank_row;
   logic      bank_row_old;
+  row_pick_t fresh_row;
+
+  // The enqueue stage has no row candidates of its own, so it never moves the rotation
+  always_comb begin
+    fresh_row          = '0;
+    fresh_row.valid    = fresh_act_i && row_allowed && !write_mode_i
+                      && row_clear(fresh_addr_i, 1'b1);
+    fresh_row.idx      = fresh_idx_i;
+    fresh_row.cmd.op   = ROW_ACT;
+    fresh_row.cmd.rank = fresh_addr_i.rank;
+    fresh_row.cmd.bg   = fresh_addr_i.bg;
+    fresh_row.cmd.bank = fresh_addr_i.bank;
+    fresh_row.cmd.row  = fresh_addr_i.row;
+  end
 
   // The column of the row candidate is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -535,8 +560,8 @@ module sf_sched_pick
     logic       act;
     bank_row            = '0;
     bank_row.bank_level = 1'b1;
-    bank_row.from_write = write_mode_i;
-    if (write_mode_i) begin
+    bank_row.from_write = write_mode_i ? wr_row_v : !rd_row_v;
+    if (bank_row.from_write) begin
       bank_row.valid = wr_row_v;
       bank_row.idx   = SideIdxWidth'(wr_row_idx);
       addr           = wr_field(wr_row_oh);
@@ -567,6 +592,10 @@ module sf_sched_pick
     end else if (|rank_normal) begin
       row_d.valid = 1'b1;
       row_d.cmd   = rank_cmd_i[first_rank(rank_normal)];
+    end else if (bank_row.valid && bank_row.from_write == write_mode_i) begin
+      row_d = bank_row;
+    end else if (fresh_row.valid) begin
+      row_d = fresh_row;
     end else if (bank_row.valid) begin
       row_d = bank_row;
     end else if (|rank_low) begin
@@ -627,10 +656,10 @@ module sf_sched_pick
       if (col_pick_o.valid && write_mode_i) begin
         wr_col_start_q <= wr_above(wr_col_oh);
       end
-      if (row_d.valid && row_d.bank_level && !write_mode_i) begin
+      if (row_d.valid && row_d.bank_level && !row_d.from_write) begin
         rd_row_start_q <= rd_above(rd_row_oh);
       end
-      if (row_d.valid && row_d.bank_level && write_mode_i) begin
+      if (row_d.valid && row_d.bank_level && row_d.from_write) begin
         wr_row_start_q <= wr_above(wr_row_oh);
       end
     end
@@ -642,6 +671,13 @@ module sf_sched_pick
              clk_i, rst_ni)
   `SF_COVER(RowForced, |rank_forced, clk_i, rst_ni)
   `SF_COVER(RowOverAge, bank_row.valid && bank_row_old, clk_i, rst_ni)
+  `SF_COVER(RowFreshAct, row_d.valid && !row_d.bank_level && row_d.cmd.op == ROW_ACT
+                         && fresh_row.valid, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(FreshActInWriteMode, fresh_row.valid && write_mode_i, clk_i, rst_ni)
+  `SF_COVER(RowOtherSide, row_d.valid && row_d.bank_level && row_d.from_write != write_mode_i,
+            clk_i, rst_ni)
+  `SF_ASSERT_NEVER(OtherSidePre, row_d.valid && row_d.bank_level && row_d.from_write != write_mode_i
+                                 && row_d.cmd.op != ROW_ACT, clk_i, rst_ni)
   `SF_COVER(ColDroppedForRank, col_d.valid && col_conflict, clk_i, rst_ni)
 
 endmodule

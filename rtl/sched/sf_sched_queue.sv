@@ -85,7 +85,10 @@ module sf_sched_queue
     output logic                  any_elig_o,
     output logic                  any_over_o,
     output logic [CountWidth-1:0] pend_count_o,
-    output logic [  MaxRanks-1:0] rank_busy_o
+    output logic [  MaxRanks-1:0] rank_busy_o,
+
+    // No entry in the bank of the host request now being allocated
+    output logic alloc_bank_idle_o
 );
 
   // Entry state
@@ -129,6 +132,8 @@ module sf_sched_queue
 
   logic same_bank_pair;
   assign same_bank_pair = flat_bank(alloc_addr_i[0]) == flat_bank(alloc_addr_i[1]);
+
+  assign alloc_bank_idle_o = !(|alloc_same_bank[0]);
 
   // ---------------------------------------------------------------------------
   // Entry update
@@ -238,10 +243,6 @@ module sf_sched_queue
   logic [           N-1:0]                 hit_elig;
   logic [           N-1:0]                 hit_pend;
   logic [           N-1:0]                 over;
-  logic [NumFlatBanks-1:0]                 bank_hit_any;
-  logic [NumFlatBanks-1:0]                 bank_over_any;
-  logic [NumFlatBanks-1:0]                 bank_pend_one;
-  logic [NumFlatBanks-1:0]                 bank_pend_two;
   logic [           N-1:0]                 col_ready_d;
   logic [           N-1:0]                 row_ready_d;
   logic [           N-1:0]                 row_act_d;
@@ -253,17 +254,14 @@ module sf_sched_queue
   assign hit_elig = elig & hit_q;
   assign hit_pend = pend & hit_q;
 
-  // Per-bank summaries: eligible hit, over-age request, and one or two pending hits
+  // Other entries of the same bank: the older ones are row e of the matrix, the younger ones
+  // its column e. Stale bits of retired entries are masked by the valid bit in every use.
+  logic [N-1:0] same_bank[N];
   always_comb begin
-    bank_hit_any  = '0;
-    bank_over_any = '0;
-    bank_pend_one = '0;
-    bank_pend_two = '0;
     for (int unsigned e = 0; e < N; e++) begin
-      bank_hit_any[bank[e]]  = bank_hit_any[bank[e]] | hit_elig[e];
-      bank_over_any[bank[e]] = bank_over_any[bank[e]] | over[e];
-      bank_pend_two[bank[e]] = bank_pend_two[bank[e]] | (bank_pend_one[bank[e]] & hit_pend[e]);
-      bank_pend_one[bank[e]] = bank_pend_one[bank[e]] | hit_pend[e];
+      for (int unsigned f = 0; f < N; f++) begin
+        same_bank[e][f] = older_q[e][f] | older_q[f][e];
+      end
     end
   end
 
@@ -284,8 +282,8 @@ module sf_sched_queue
 
     assign older_hit      = |(hit_elig & older_q[e]);
     assign older_elig     = |(elig & older_q[e]);
-    assign bank_hit       = bank_hit_any[bank[e]];
-    assign bank_over      = bank_over_any[bank[e]];
+    assign bank_hit       = hit_elig[e] || |(hit_elig & same_bank[e]);
+    assign bank_over      = over[e] || |(over & same_bank[e]);
     assign oldest_hit     = hit_elig[e] && !older_hit;
     assign oldest         = elig[e] && !older_elig;
 
@@ -297,7 +295,7 @@ module sf_sched_queue
     assign col_ready_d[e] = cand_col && col_ok_i[bank[e]];
     assign row_act_d[e]   = !open;
     assign row_ready_d[e] = cand_row && (open ? pre_ok_i[bank[e]] : act_ok_i[bank[e]]);
-    assign other_hit_d[e] = hit_pend[e] ? bank_pend_two[bank[e]] : bank_pend_one[bank[e]];
+    assign other_hit_d[e] = |(hit_pend & same_bank[e]);
 
     // Age class: over the cap, else the log2 of the age
     always_comb begin
@@ -318,9 +316,10 @@ module sf_sched_queue
                                              input logic [N-1:0][ClassWidth-1:0] cls);
     logic [(1<<ClassWidth)-1:0][N-1:0] by_class;
     logic [              N-1:0]        top;
-    by_class = '0;
-    for (int unsigned e = 0; e < N; e++) begin
-      by_class[cls[e]][e] = ready[e];
+    for (int unsigned c = 0; c < (1 << ClassWidth); c++) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        by_class[c][e] = ready[e] && cls[e] == ClassWidth'(c);
+      end
     end
     top = '0;
     for (int unsigned c = 0; c < (1 << ClassWidth); c++) begin
@@ -333,11 +332,13 @@ module sf_sched_queue
 
   logic [MaxRanks-1:0] rank_busy_d;
 
-  always_comb begin
-    rank_busy_d = '0;
-    for (int unsigned e = 0; e < N; e++) begin
-      rank_busy_d[addr_q[e].rank] = rank_busy_d[addr_q[e].rank] | pend[e];
+  // One OR reduction per rank, so no chain runs through the entries
+  for (genvar r = 0; r < MaxRanks; r++) begin : g_rank_busy
+    logic [N-1:0] in_rank;
+    for (genvar e = 0; e < N; e++) begin : g_entry
+      assign in_rank[e] = addr_q[e].rank == RankWidth'(unsigned'(r));
     end
+    assign rank_busy_d[r] = |(pend & in_rank);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -387,13 +388,13 @@ module sf_sched_queue
       end
       assign lookup_found_o[l]  = |match;
       assign lookup_issued_o[l] = |(match & issued_q);
-      always_comb begin
-        lookup_idx_o[l] = '0;
-        for (int unsigned f = 0; f < N; f++) begin
-          if (match[f]) begin
-            lookup_idx_o[l] = lookup_idx_o[l] | IdxWidth'(f);
-          end
+      // Each index bit is an OR reduction over the entries that have it set
+      for (genvar i = 0; i < IdxWidth; i++) begin : g_idx_bit
+        logic [N-1:0] has_bit;
+        for (genvar f = 0; f < N; f++) begin : g_entry
+          assign has_bit[f] = ((f >> i) % 2) == 1;
         end
+        assign lookup_idx_o[l][i] = |(match & has_bit);
       end
       `SF_ASSERT(YoungestUnique, $onehot0(match), clk_i, rst_ni)
     end

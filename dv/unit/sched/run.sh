@@ -65,6 +65,7 @@ done
 # Throughput: sequential lines, and random closed-page lines per rank count
 run seq_read +mode=seq +seed=21 +verilator+seed+21 +cycles=20000
 run seq_write +mode=seq +write +seed=22 +verilator+seed+22 +cycles=20000
+run seq_mix +mode=mix +seed=23 +verilator+seed+23 +cycles=20000
 for ranks in 1 2 4; do
   run "closed_${ranks}rank" +mode=closed +ranks=${ranks} +seed=3${ranks} +verilator+seed+3${ranks} +cycles=20000
 done

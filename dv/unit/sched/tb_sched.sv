@@ -92,6 +92,24 @@ module tb_sched;
     .refresh_req_o       (refresh_req)
   );
 
+  // Power gate stand-in: stop the picks, send the wanted power-state command a cycle later like a
+  // pick, and hold off until the rank controller has seen it
+  phy_row_t   power_want;
+  logic [2:0] power_hold_q;
+  logic       power_send;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_hold_q <= '0;
+    end else if (power_hold_q != '0) begin
+      power_hold_q <= power_hold_q - 1'b1;
+    end else if (power_want.op != ROW_NOP && !pick_stop) begin
+      power_hold_q <= 3'd6;
+    end
+  end
+
+  assign power_send = power_hold_q == 3'd5 && !pick_stop;
+
   sf_sched u_sched (
     .clk_i               (clk),
     .rst_ni              (rst_n),
@@ -129,9 +147,12 @@ module tb_sched;
     .wr_retire_i         (wr_retire),
     .col_requeue_valid_i (col_requeue_valid),
     .col_requeue_i       (col_requeue),
-    .pick_stop_i         (pick_stop),
+    .pick_stop_i         (pick_stop || power_hold_q != '0 || power_want.op != ROW_NOP),
     .banks_closed_i      (banks_closed),
     .close_ok_o          (close_ok),
+    .power_want_o        (power_want),
+    .power_send_i        (power_send),
+    .power_cmd_i         (power_want),
     .quiesce_req_i       (quiesce_req),
     .quiesce_ack_o       (quiesce_ack),
     .join_i              (1'b0),
@@ -179,6 +200,7 @@ module tb_sched;
     longint addr;
     longint acc;
     int     blocker;
+    longint data_at;
   } host_rd_t;
   host_rd_t rds[RrbDepth];
 
@@ -202,6 +224,8 @@ module tb_sched;
     int     blocker;
     bit     dirty;
     bit     ue;
+    bit     skip;
+    mnt_kind_e kind;
     int     uid;
     logic [LineWidth-1:0] data;
     mnt_result_e expect_result;
@@ -563,6 +587,7 @@ module tb_sched;
   typedef struct {
     longint     due;
     entry_id_t  entry;
+    dram_addr_t addr;
     logic       valid;
   } retire_t;
 
@@ -611,7 +636,8 @@ module tb_sched;
           worst_what = $sformatf("read rank %0d bg %0d bank %0d row %0d, accepted %0d", col_cmd.addr.rank,
                                  col_cmd.addr.bg, col_cmd.addr.bank, col_cmd.addr.row, rds[s].acc);
         end
-        rds[s].state = 1;
+        rds[s].state   = 1;
+        rds[s].data_at = cyc + return_delay;
       end
       if (col_cmd.entry.write || col_cmd.entry.maint) fail("RD entry id");
     end else if (col_cmd.op == COL_RD) begin
@@ -652,6 +678,7 @@ module tb_sched;
         if (steps[line].state != 3) fail("maintenance WR before its data");
         else begin
           if (steps[line].dirty) fail("maintenance WR issued for a dirty line");
+          if (steps[line].skip) fail("maintenance WR issued for a UE scrub");
           if (key(col_cmd.addr) != line) fail("maintenance WR address");
           if (col_cmd.slot[SlotWidth-1] != steps[line].ue) fail("maintenance WR poison flag");
           steps[line].state = 4;
@@ -663,6 +690,7 @@ module tb_sched;
     end
     item.due   = cyc + 1 + (col_cmd.entry.write ? alert_window : ca_window);
     item.entry = col_cmd.entry;
+    item.addr  = col_cmd.addr;
     item.valid = 1'b1;
     col_pipe.push_back(item);
   endtask
@@ -678,7 +706,41 @@ module tb_sched;
   // ---------------------------------------------------------------------------
 
   longint seq_pos;
+  longint wr_pos;
   longint hot[16];
+
+  // Sequential mix as the top level runs it: per group one reading port and one writing port,
+  // the writes two banks ahead of the reads. A read holds its return slot (quota 32) until its
+  // line has gone out on R, return_delay cycles after the RD at the earliest, in acceptance
+  // order and one line every two cycles. The writing port sends one line every two cycles.
+  // With +hold the same slot model applies to the other modes.
+  localparam int MaxMixPorts = 4;
+  int mix_ports;
+  int mix_quota;
+  int r_period;
+  int w_period;
+  bit mix;
+  bit hold;
+  int return_delay;
+  int r_queue[MaxMixPorts][$];
+  int next_rd_port;
+
+  task automatic drain_r();
+    for (int p = 0; p < mix_ports; p++) begin
+      if ((cyc % r_period) == 0 && r_queue[p].size() > 0) begin
+        int s;
+        s = r_queue[p][0];
+        if (rds[s].state == 2 && rds[s].data_at <= cyc) begin
+          rds[s].busy = 1'b0;
+          void'(r_queue[p].pop_front());
+        end
+      end
+    end
+  endtask
+
+  function automatic bit mix_read_room();
+    return r_queue[next_rd_port].size() < mix_quota;
+  endfunction
 
   function automatic dram_addr_t random_addr();
     dram_addr_t a;
@@ -786,18 +848,25 @@ module tb_sched;
       begin
         int first_rd;
         int first_wr;
+        bit rd_held;
         first_rd = -1;
         first_wr = -1;
+        rd_held  = 1'b0;
         foreach (col_pipe[i]) begin
           if (col_pipe[i].entry.write && first_wr < 0) first_wr = i;
           if (!col_pipe[i].entry.write && first_rd < 0) first_rd = i;
+        end
+
+        // A read retires no earlier than an older unretired write of its line, as in sf_issue
+        for (int i = 0; i < first_rd; i++) begin
+          if (col_pipe[i].entry.write && col_pipe[i].addr == col_pipe[first_rd].addr) rd_held = 1'b1;
         end
         if (first_wr >= 0 && col_pipe[first_wr].due <= cyc) begin
           wr_retire_valid = 1'b1;
           wr_retire       = col_pipe[first_wr].entry;
           complete_entry(wr_retire);
         end
-        if (first_rd >= 0 && col_pipe[first_rd].due <= cyc) begin
+        if (first_rd >= 0 && !rd_held && col_pipe[first_rd].due <= cyc) begin
           rd_retire_valid = 1'b1;
           rd_retire       = col_pipe[first_rd].entry;
           complete_entry(rd_retire);
@@ -828,7 +897,8 @@ module tb_sched;
     end
 
     // Host write, then the write-back and the read and step of this cycle
-    if (generating && wr_req_ready && ($urandom % 100) < wr_rate) begin
+    if (hold) drain_r();
+    if (generating && wr_req_ready && ($urandom % 100) < wr_rate && (!mix || (cyc % w_period) == 0)) begin
       free_slot = -1;
       for (int i = 0; i < WdbDepth; i++) begin
         int s;
@@ -836,7 +906,10 @@ module tb_sched;
         if (!wrs[s].busy && free_slot < 0) free_slot = s;
       end
       if (free_slot >= 0) begin
-        if (mode == "seq") begin
+        if (mix) begin
+          a = seq_addr(wr_pos);
+          wr_pos++;
+        end else if (mode == "seq") begin
           a = seq_addr(seq_pos);
           seq_pos++;
         end else begin
@@ -873,8 +946,11 @@ module tb_sched;
       steps[line].data  = mdb_wr_data;
       steps[line].ue    = mdb_wr_ue;
       steps[line].dirty = last_host_wr_acc.exists(line) && last_host_wr_acc[line] > steps[line].acc;
+      steps[line].skip  = mdb_wr_ue && steps[line].kind != MNT_REBUILD;
       steps[line].state = 3;
-      if (!steps[line].dirty) begin
+      if (steps[line].skip) begin
+        steps[line].expect_result = MNT_UE;
+      end else if (!steps[line].dirty) begin
         steps[line].uid           = next_uid;
         wr_state[next_uid]        = 0;
         last_write[line]          = next_uid;
@@ -887,7 +963,7 @@ module tb_sched;
 
     if (!generating) return;
 
-    if (rd_req_ready && ($urandom % 100) < rd_rate) begin
+    if (rd_req_ready && ($urandom % 100) < rd_rate && (!hold || mix_read_room())) begin
       free_slot = -1;
       for (int i = 0; i < RrbDepth; i++) begin
         int s;
@@ -895,7 +971,7 @@ module tb_sched;
         if (!rds[s].busy && free_slot < 0) free_slot = s;
       end
       if (free_slot >= 0) begin
-        if (mode == "seq") begin
+        if (mode == "seq" || mix) begin
           a = seq_addr(seq_pos);
           seq_pos++;
         end else begin
@@ -910,6 +986,10 @@ module tb_sched;
         rds[free_slot].addr    = key(a);
         rds[free_slot].acc     = cyc;
         rds[free_slot].blocker = last_write.exists(key(a)) ? last_write[key(a)] : -1;
+        if (hold) begin
+          r_queue[next_rd_port].push_back(free_slot);
+          next_rd_port = (next_rd_port + 1) % mix_ports;
+        end
         reads_sent++;
       end
     end
@@ -927,6 +1007,8 @@ module tb_sched;
         st.blocker    = last_write.exists(key(a)) ? last_write[key(a)] : -1;
         st.dirty      = 1'b0;
         st.ue         = 1'b0;
+        st.skip       = 1'b0;
+        st.kind       = mnt_req.kind;
         st.uid        = -1;
         st.data       = '0;
         st.expect_result = MNT_WRITTEN;
@@ -966,7 +1048,8 @@ module tb_sched;
       s = rd_slot_of_entry[e.idx];
       if (s < 0 || !rds[s].busy || rds[s].state != 1) fail("retire of a read that is not issued");
       else begin
-        rds[s].busy = 1'b0;
+        if (hold) rds[s].state = 2;
+        else rds[s].busy = 1'b0;
         reads_done++;
       end
       rd_slot_of_entry[e.idx] = -1;
@@ -1204,6 +1287,15 @@ module tb_sched;
     col_count = 0;
     act_count = 0;
     seq_pos = 0;
+    wr_pos = longint'(2048);
+    next_rd_port = 0;
+    mix = mode == "mix";
+    hold = mix || $test$plusargs("hold");
+    if (!$value$plusargs("return_delay=%d", return_delay)) return_delay = 24;
+    if (!$value$plusargs("mix_ports=%d", mix_ports)) mix_ports = 1;
+    if (!$value$plusargs("mix_quota=%d", mix_quota)) mix_quota = 32;
+    if (!$value$plusargs("r_period=%d", r_period)) r_period = 2;
+    if (!$value$plusargs("w_period=%d", w_period)) w_period = 2;
     generating = 1'b0;
     retry_phase = 0;
     retries = 0;
@@ -1257,6 +1349,10 @@ module tb_sched;
         rd_rate = 0;
         wr_rate = 100;
       end
+    end else if (mix) begin
+      set_population((ranks == 0) ? 1 : ranks, 3, 2);
+      random_timing(1'b1);
+      wr_rate = 100;
     end else if (mode == "closed") begin
       set_population((ranks == 0) ? 1 : ranks, 3, 2);
       random_timing(1'b1);
@@ -1387,7 +1483,7 @@ module tb_sched;
     $display("RESULT worst_wait=%0d age_cap=%0d (%s)", worst_wait, scfg.age_cap, worst_what);
     $display("RESULT raa_peak=%0d raa_mmt=%0d row_peak=%0d hot_threshold=%0d", raa_peak, rcfg.raa_mmt, row_peak,
              rcfg.hot_threshold);
-    if (mode == "seq") begin
+    if (mode == "seq" || mix) begin
       $display("RESULT data_bus_utilization=%0.3f", util);
     end
     if (mode == "closed") begin
