@@ -18,6 +18,7 @@ module sf_refresh
 
     // Row commands as picked, as retired and as returned by a retry
     input phy_row_t                row_issue_i,
+    input logic                    join_issue_i,
     input phy_row_t                row_retire_i,
     input phy_row_t                row_requeue_i,
     input logic     [MaxRanks-1:0] rank_self_refresh_i,
@@ -93,6 +94,12 @@ module sf_refresh
           (tick ? unit : owed_t'(0));
       set_done_d[r] = set_done_q[r];
       redo_d[r] = redo_q[r];
+
+      // The rejoined channel's refresh count starts at the join REFab, so refreshes pulled in
+      // before it are forgotten rather than carried into a longer gap on that channel
+      if (join_issue_i && row_issue_i.rank == RankWidth'(r) && owed_d[r] < 0) begin
+        owed_d[r] = '0;
+      end
 
       // Same-bank rotation: every bank index once per set. A REFsb returned from a set that has
       // already wrapped is kept as a redo, and redos go out before the current set moves on.
@@ -222,30 +229,49 @@ module sf_refresh
   // Hot rows
   // ---------------------------------------------------------------------------
 
-  // The refresh window is counted in REFI intervals
-  logic [              15:0] window_timer_q;
-  logic [              12:0] window_count_q;
-  logic                      window_end;
-  logic [NumFlatBanksRf-1:0] rfm_clear;
-  logic [NumFlatBanksRf-1:0] hot;
+  // Refresh window per rank, counted in REFsb units as refreshes retire (a REFab counts one per
+  // bank index), so a rank's trackers clear when its DIMMs have received REF_WINDOW.REFS
+  // refreshes. A window of zero never ends.
+  logic [       MaxRanks-1:0][15:0] window_units_q;
+  logic [       MaxRanks-1:0][15:0] window_units_d;
+  logic [       MaxRanks-1:0]       window_end;
+  logic [               15:0]       window_size;
+  logic [NumFlatBanksRf-1:0]        window_clear;
+  logic [NumFlatBanksRf-1:0]        rfm_clear;
+  logic [NumFlatBanksRf-1:0]        hot;
 
-  // A window of zero REF intervals never ends
-  assign window_end = enable_i && refresh_cfg_i.window_refs != '0 && window_timer_q == 16'd1
-                   && window_count_q + 1'b1 >= refresh_cfg_i.window_refs;
+  assign window_size = 16'(refresh_cfg_i.window_refs) << pop_cfg_i.bank_log2;
+
+  always_comb begin
+    for (int unsigned r = 0; r < MaxRanks; r++) begin
+      logic [15:0] units;
+      logic [15:0] sum;
+
+      units = '0;
+      if (row_retire_i.rank == RankWidth'(r)) begin
+        if (row_retire_i.op == ROW_REFAB) begin
+          units = 16'(banks);
+        end else if (row_retire_i.op == ROW_REFSB) begin
+          units = 16'd1;
+        end
+      end
+      sum = window_units_q[r] + units;
+
+      window_end[r]     = refresh_cfg_i.window_refs != '0 && units != '0 && sum >= window_size;
+      window_units_d[r] = window_end[r] ? sum - window_size : sum;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_timer_q <= '0;
-      window_count_q <= '0;
-    end else if (!enable_i) begin
-      window_timer_q <= timing_cfg_i.refi;
-      window_count_q <= '0;
-    end else if (window_timer_q <= 16'd1) begin
-      window_timer_q <= timing_cfg_i.refi;
-      window_count_q <= window_end ? '0 : window_count_q + 1'b1;
+      window_units_q <= '0;
     end else begin
-      window_timer_q <= window_timer_q - 1'b1;
+      window_units_q <= window_units_d;
     end
+  end
+
+  for (genvar b = 0; b < NumFlatBanksRf; b++) begin : g_window_clear
+    assign window_clear[b] = window_end[unsigned'(b) >> (BgWidth + BankWidth)];
   end
 
   for (genvar b = 0; b < NumFlatBanksRf; b++) begin : g_rfm_clear
@@ -264,8 +290,7 @@ module sf_refresh
       .act_valid_i(row_issue_i.op == ROW_ACT),
       .act_bank_i ({row_issue_i.rank, row_issue_i.bg, row_issue_i.bank}),
       .act_row_i  (row_issue_i.row),
-      .clear_i    (rfm_clear),
-      .clear_all_i(window_end),
+      .clear_i    (rfm_clear | window_clear),
       .threshold_i(refresh_cfg_i.hot_threshold),
       .hot_o      (hot)
   );

@@ -16,9 +16,8 @@ module sf_refresh_hot
     input logic [FlatBankWidth-1:0] act_bank_i,
     input logic [     RowWidth-1:0] act_row_i,
 
-    // Retired RFM per bank, and the refresh-window boundary
+    // Retired RFM or refresh-window boundary per bank
     input logic [NumFlatBanks-1:0] clear_i,
-    input logic                    clear_all_i,
     input logic [            15:0] threshold_i,
 
     output logic [NumFlatBanks-1:0] hot_o
@@ -155,7 +154,7 @@ module sf_refresh_hot
       hot_q   <= '0;
     end else begin
       for (int unsigned b = 0; b < NumFlatBanks; b++) begin
-        if (clear_all_i || clear_i[b]) begin
+        if (clear_i[b]) begin
           fresh_q[b] <= 1'b1;
           hot_q[b]   <= 1'b0;
         end else if (put_valid_q && int'(put_bank_q) == int'(b)) begin
