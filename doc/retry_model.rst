@@ -95,6 +95,12 @@ interface specification.
 * The dirty check covers host writes enqueued from the walk read's enqueue up
   to and including the cycle of the write-back decision, which is made when
   the walk read's data arrives.
+* The watermark passes a line when its walk write retires. A step dropped by
+  the dirty check passes only once its read data has come back and the
+  youngest host write that made it dirty has retired. The model also passes
+  with the looser rule in which any host write enqueued after the walk read
+  lets the line pass, but a step only tracks the youngest host write that
+  hit it, so the design keeps the stricter rule.
 * After a retry, a group issues no read until every write returned by the
   retry has issued again (see the counterexamples).
 * A CA-parity alert lasts at least two cycles and the controller sends
@@ -126,7 +132,7 @@ longer than 300 s.
 =========== =========== ============= ====== ========
 Model       States      Rules fired   Time   Result
 =========== =========== ============= ====== ========
-replay_msgs 979,288     2,604,262     276 s  no error
+replay_msgs 851,868     2,286,254     249 s  no error
 issue_pipe  4,147       7,125         49 s   no error
 =========== =========== ============= ====== ========
 

@@ -42,7 +42,6 @@ type
     reached:  array [channel_t] of boolean; -- this issue executed on the channel
     covered:  boolean;                      -- issued at or after an unseen fault
     covered_ca: boolean;                    -- issued at or after an unseen CA-parity fault
-    after_walk_read: boolean;               -- host writes: enqueued after the walk read
     answered: boolean;                      -- reads: data has left the aligner
     replayed: boolean;                      -- writes: returned by a retry, not yet reissued
   end;
@@ -62,6 +61,7 @@ var
   faults_left:  0..1;
   conflict:     boolean;
   dirty:        boolean;
+  dirty_write:  blocker_t;      -- youngest host write that made the walk step dirty
   passed:       boolean;        -- watermark has passed L
   written_before: boolean;
 
@@ -117,6 +117,15 @@ begin
     return true;
   end;
   return entries[b].st = E_ISSUED | entries[b].st = E_DONE;
+end;
+
+-- The walk read data has come back, so the write-back is decided
+function walk_decided(): boolean;
+begin
+  if entries[WALK_READ].st = E_DONE then
+    return true;
+  end;
+  return entries[WALK_READ].st = E_ISSUED & entries[WALK_READ].answered;
 end;
 
 procedure clear_issue(e: entry_t);
@@ -185,6 +194,10 @@ begin
     end;
     conflict := false;
     if dirty then
+      -- A dropped step completes once the host write that won has retired
+      if entries[dirty_write].st = E_DONE then
+        passed := true;
+      end;
       finish(WALK_WRITE);
     else
       if HOST_WAITS_FOR_MAINT then
@@ -249,10 +262,8 @@ begin
     if e = WALK_WRITE then
       passed := true;
     end;
-    if is_host_write(e) then
-      if entries[e].after_walk_read then
-        passed := true;
-      end;
+    if is_host_write(e) & e = dirty_write & walk_decided() then
+      passed := true;
     end;
     finish(e);
   else
@@ -306,7 +317,6 @@ ruleset e: entry_t do
     entries[e].st := E_QUEUED;
     entries[e].replayed := false;
     entries[e].data := next_version;
-    entries[e].after_walk_read := entries[WALK_READ].st != E_IDLE;
     reference := next_version;
     if next_version < LAST_VERSION then
       next_version := next_version + 1;
@@ -315,6 +325,7 @@ ruleset e: entry_t do
     last_host_write := e;
     if conflict then
       dirty := true;
+      dirty_write := e;
     end;
   end;
 
@@ -338,6 +349,7 @@ begin
   entries[WALK_READ].blocker := queued_write(last_write);
   conflict := true;
   dirty := false;
+  dirty_write := NONE;
 end;
 
 -- Issue to both channels, with at most one fault in the run
@@ -484,6 +496,7 @@ begin
   faults_left := 1;
   conflict := false;
   dirty := false;
+  dirty_write := NONE;
   passed := false;
 end;
 

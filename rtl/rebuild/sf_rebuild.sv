@@ -17,10 +17,13 @@ module sf_rebuild
     input  logic [InitEntryWidth-1:0] init_rd_data_i,
 
     // Player commands to the issue stages
-    output logic     [NumGroups-1:0] inj_valid_o,
-    output inj_cmd_t [NumGroups-1:0] inj_cmd_o,
-    input  logic     [NumGroups-1:0] inj_ready_i,
-    input  logic     [NumGroups-1:0] player_rewind_i,
+    output logic     [NumGroups-1:0]                              inj_valid_o,
+    output inj_cmd_t [NumGroups-1:0]                              inj_cmd_o,
+    input  logic     [NumGroups-1:0]                              inj_ready_i,
+    input  logic     [NumGroups-1:0]                              player_rewind_i,
+    output logic     [NumGroups-1:0][InitAddrWidth+RankWidth-1:0] player_pos_o,
+    input  logic     [NumGroups-1:0][InitAddrWidth+RankWidth-1:0] player_rewind_pos_i,
+    input  logic     [NumGroups-1:0]                              player_held_i,
 
     // Mode register reads
     input logic [NumGroups-1:0]                       mrr_valid_i,
@@ -74,19 +77,22 @@ module sf_rebuild
   assign player_start = walk_start || (rebuild_cfg_i.init_start && !walk_busy);
 
   sf_rebuild_player u_player (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (player_start),
-      .length_i   (rebuild_cfg_i.init_len),
-      .rd_en_o    (init_rd_en_o),
-      .rd_addr_o  (init_rd_addr_o),
-      .rd_data_i  (init_rd_data_i),
-      .inj_valid_o(player_valid),
-      .inj_cmd_o  (player_cmd),
-      .inj_ready_i(inj_ready_i),
-      .rewind_i   (player_rewind_i),
-      .busy_o     (player_busy),
-      .done_o     (player_done)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (player_start),
+      .length_i    (rebuild_cfg_i.init_len),
+      .rd_en_o     (init_rd_en_o),
+      .rd_addr_o   (init_rd_addr_o),
+      .rd_data_i   (init_rd_data_i),
+      .inj_valid_o (player_valid),
+      .inj_cmd_o   (player_cmd),
+      .inj_ready_i (inj_ready_i),
+      .inj_pos_o   (player_pos_o),
+      .rewind_i    (player_rewind_i),
+      .rewind_pos_i(player_rewind_pos_i),
+      .held_i      (player_held_i),
+      .busy_o      (player_busy),
+      .done_o      (player_done)
   );
 
   always_comb begin

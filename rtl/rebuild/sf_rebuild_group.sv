@@ -44,33 +44,8 @@ module sf_rebuild_group
 
   // Populated bits of a walk position
   walk_pos_t used;
-  logic [RankWidth-1:0] rank_used;
 
-  always_comb begin
-    case ({
-      pop_cfg_i.two_dimms, pop_cfg_i.two_ranks
-    })
-      2'b00:   rank_used = 2'b00;
-      2'b11:   rank_used = 2'b11;
-      default: rank_used = 2'b01;
-    endcase
-    used.rank = rank_used;
-    used.row  = RowWidth'((32'd1 << pop_cfg_i.row_bits) - 32'd1);
-    used.col  = '1;
-    used.bank = BankWidth'((32'd1 << pop_cfg_i.bank_log2) - 32'd1);
-    used.bg   = BgWidth'((32'd1 << pop_cfg_i.bg_log2) - 32'd1);
-  end
-
-  // Unused bits are set before the add so the carry runs through them
-  function automatic walk_pos_t next_pos(input walk_pos_t pos, input walk_pos_t mask);
-    logic [$bits(walk_pos_t)-1:0] value;
-    value = ($bits(walk_pos_t))'(pos | ~mask) + 1'b1;
-    return walk_pos_t'(value & ($bits(walk_pos_t))'(mask));
-  endfunction
-
-  function automatic logic last_pos(input walk_pos_t pos, input walk_pos_t mask);
-    return &(pos | ~mask);
-  endfunction
+  assign used = walk_used(pop_cfg_i);
 
   // Window slot of a line: the low bits of its line number within the walk
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,7 +82,7 @@ module sf_rebuild_group
   assign share = (share_i > MaxShare) ? MaxShare : share_i;
 
   assign step_valid_o = run_i && !freeze_i && !issue_end_q && count_q < CountWidth'(WindowDepth)
-                     && tokens_q >= StepCost;
+                     && tokens_q >= StepCost && share != '0;
   assign step_o.addr.rank = issue_pos_q.rank;
   assign step_o.addr.bg = issue_pos_q.bg;
   assign step_o.addr.bank = issue_pos_q.bank;
@@ -147,8 +122,8 @@ module sf_rebuild_group
         tokens_q <= token_sum[TokenWidth-1:0];
       end
       if (admit) begin
-        issue_pos_q <= next_pos(issue_pos_q, used);
-        issue_end_q <= last_pos(issue_pos_q, used);
+        issue_pos_q <= walk_next(issue_pos_q, used);
+        issue_end_q <= walk_last(issue_pos_q, used);
         tail_q      <= tail_q + 1'b1;
       end
     end
@@ -196,8 +171,8 @@ module sf_rebuild_group
         pending_q[head_q]  <= 1'b0;
         complete_q[head_q] <= 1'b0;
         head_q             <= head_q + 1'b1;
-        mark_pos_q         <= next_pos(mark_pos_q, used);
-        finished_q         <= last_pos(mark_pos_q, used);
+        mark_pos_q         <= walk_next(mark_pos_q, used);
+        finished_q         <= walk_last(mark_pos_q, used);
       end
     end
   end
@@ -221,7 +196,7 @@ module sf_rebuild_group
   `SF_ASSERT(WatermarkFrozen, freeze_i && !restart_i |=> $stable(mark_pos_q), clk_i, rst_ni)
   `SF_ASSERT(
       StepHeld,
-      step_valid_o && !step_ready_i && !restart_i |=> !run_i || freeze_i || (step_valid_o && $stable
+      step_valid_o && !step_ready_i && !restart_i |=> !run_i || freeze_i || share == '0 || (step_valid_o && $stable
       (step_o)), clk_i, rst_ni)
   `SF_COVER(WindowFull, count_q == CountWidth'(WindowDepth), clk_i, rst_ni)
   `SF_COVER(StepWaitsForPort, step_valid_o && !step_ready_i, clk_i, rst_ni)

@@ -44,7 +44,9 @@ module sf_rebuild_mnt
   assign walk_done_valid_o  = mnt_done_valid_i && mnt_done_kind_i == MNT_REBUILD;
   assign scrub_done_valid_o = mnt_done_valid_i && mnt_done_kind_i != MNT_REBUILD;
 
-  `SF_ASSERT(WalkHeld, walk_valid_i && !walk_ready_o |=> walk_valid_i, clk_i, rst_ni)
+  // A walk step is withdrawn when the walk stops or pauses, which the walk checks itself
+  `SF_ASSERT(WalkStable, walk_valid_i && !walk_ready_o ##1 walk_valid_i |-> $stable(walk_req_i),
+             clk_i, rst_ni)
   `SF_ASSERT(ScrubHeld, scrub_valid_i && !scrub_ready_o |=> scrub_valid_i, clk_i, rst_ni)
   `SF_ASSERT(WalkKind, walk_valid_i |-> walk_req_i.kind == MNT_REBUILD, clk_i, rst_ni)
   `SF_ASSERT(ScrubKind, scrub_valid_i |-> scrub_req_i.kind != MNT_REBUILD, clk_i, rst_ni)

@@ -212,7 +212,7 @@ module sf_rebuild_walk
   assign player_isolate_o = phase_q inside {PhaseIsolate, PhasePlay};
   assign join_req_o       = phase_q inside {PhaseQuiesce, PhaseRejoin, PhaseRefresh};
   assign join_refresh_o   = phase_q == PhaseRefresh;
-  assign walking          = phase_q == PhaseWalk && enable_i;
+  assign walking          = phase_q == PhaseWalk && enable_i && own_state == CH_REBUILDING;
   assign busy_o           = phase_q != PhaseIdle && phase_q != PhaseStopped;
   assign done_o           = done_q;
 
@@ -247,9 +247,9 @@ module sf_rebuild_walk
 
   // Sequencer invariants
   `SF_ASSERT_NEVER(StepOutsideWalk, |step_valid_o && phase_q != PhaseWalk, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(WalkWithoutRebuilding,
-                   phase_q == PhaseWalk && own_state != CH_REBUILDING && !set_valid_o, clk_i,
-                   rst_ni)
+  `SF_ASSERT(WalkWithoutRebuilding,
+             phase_q == PhaseWalk && own_state != CH_REBUILDING |=> phase_q != PhaseWalk, clk_i,
+             rst_ni)
   `SF_ASSERT_NEVER(RefreshWithoutJoin, join_refresh_o && !join_req_o, clk_i, rst_ni)
   `SF_ASSERT(JoinAckHeld, join_ack_i && phase_q == PhaseQuiesce |-> join_req_o, clk_i, rst_ni)
   `SF_ASSERT(EndOnePulse, end_o.valid |=> !end_o.valid, clk_i, rst_ni)

@@ -103,11 +103,15 @@ module sf_sched_maint
     assign host_hit[k] = host_wr_valid_i && busy_q[k] && conflict_q[k] && addr_q[k] == host_wr_addr_i;
   end
 
+  // A scrub leaves a UE line as it is, and only a rebuild step writes it back as poison
+  logic wb_skip;
+
+  assign wb_skip     = wb_ue_q && kind_q[wb_slot_q] != MNT_REBUILD;
   assign wb_valid_o  = wb_valid_q;
   assign wb_slot_o   = wb_slot_q;
   assign wb_addr_o   = addr_q[wb_slot_q];
   assign wb_poison_o = wb_ue_q;
-  assign wb_drop_o   = dirty_q[wb_slot_q] || host_hit[wb_slot_q];
+  assign wb_drop_o   = dirty_q[wb_slot_q] || host_hit[wb_slot_q] || wb_skip;
 
   // Completion, one result per cycle
   logic                   done_valid;
@@ -186,7 +190,11 @@ module sf_sched_maint
             conflict_q[k] <= 1'b0;
             poison_q[k]   <= wb_ue_q;
             mismatch_q[k] <= wb_mismatch_q;
-            dropped_q[k]  <= wb_drop_o;
+            dropped_q[k]  <= wb_drop_o && !wb_skip;
+            if (wb_skip) begin
+              done_q[k]   <= 1'b1;
+              result_q[k] <= MNT_UE;
+            end
           end
 
           if (wr_retire_valid_i && wr_retire_maint_i && wr_retire_idx_i == EntryIdxWidth'(k)) begin
@@ -244,7 +252,8 @@ module sf_sched_maint
   `SF_ASSERT_NEVER(DataTwice, wb_valid_q && !conflict_q[wb_slot_q], clk_i, rst_ni)
   `SF_ASSERT_NEVER(SlotOutOfRange, mdb_wr_valid_i && mdb_wr_slot_i >= MdbIdxWidth'(MdbDepth),
                    clk_i, rst_ni)
-  `SF_COVER(DirtyDrop, wb_valid_q && wb_drop_o, clk_i, rst_ni)
+  `SF_COVER(DirtyDrop, wb_valid_q && wb_drop_o && !wb_skip, clk_i, rst_ni)
   `SF_COVER(PoisonWriteBack, wb_valid_q && wb_ue_q && !wb_drop_o, clk_i, rst_ni)
+  `SF_COVER(ScrubUeSkipped, wb_valid_q && wb_skip, clk_i, rst_ni)
 
 endmodule

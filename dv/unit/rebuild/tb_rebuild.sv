@@ -372,6 +372,47 @@ module tb_rebuild;
     check(issued[0] > mark, "walk did not resume");
   endtask
 
+  // A kill of c after the join stops the walk and leaves c KILLED
+  task automatic test_kill_own_after_join();
+    int count_before;
+    int mark;
+    $display("test_kill_own_after_join");
+    reset_all();
+    ready_percent = 100;
+    count_before = end_count;
+    start(3, 64);
+    wait_joined(3);
+    repeat (1000) @(posedge clk);
+    state[3] <= CH_KILLED;
+    repeat (3) @(posedge clk);
+    mark = issued[0];
+    repeat (300) @(posedge clk);
+    check(state[3] == CH_KILLED, "channel left KILLED after its own kill");
+    check(!busy && !walk_done && active == '0, "walk still running after its channel was killed");
+    check(issued[0] == mark && step_valid == '0, "steps after the channel was killed");
+    check(end_count == count_before + 1 && last_end.stopped && last_end.chan == 3'd3,
+          "end event of a rebuild stopped by its own channel");
+  endtask
+
+  // SHARE changed in mid-walk, with 0 stopping admission at once
+  task automatic test_share_change();
+    int mark;
+    $display("test_share_change");
+    reset_all();
+    ready_percent = 100;
+    start(1, 64);
+    wait_joined(1);
+    repeat (500) @(posedge clk);
+    cfg.rebuild_share = 7'd0;
+    @(posedge clk);
+    mark = issued[0];
+    repeat (500) @(posedge clk);
+    check(issued[0] == mark, "steps admitted with SHARE 0");
+    cfg.rebuild_share = 7'd32;
+    repeat (500) @(posedge clk);
+    check(issued[0] > mark, "walk did not resume after SHARE was set again");
+  endtask
+
   initial begin
     enable = 1'b1;
     cfg = '0;
@@ -399,6 +440,8 @@ module tb_rebuild;
     test_second_kill();
     test_kill_before_join();
     test_pause_and_ignored_start();
+    test_kill_own_after_join();
+    test_share_change();
     if (errors == 0) $display("PASS rebuild_unit");
     else $display("FAIL rebuild_unit (%0d errors)", errors);
     $display("%0d passed, %0d failed", errors == 0, errors != 0);
