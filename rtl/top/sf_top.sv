@@ -159,12 +159,25 @@ module sf_top
   inj_cmd_t [NumGroups-1:0]             inj_cmd;
   logic [NumGroups-1:0]                 inj_ready;
   logic [NumGroups-1:0]                 player_rewind;
+  sf_issue_pkg::player_pos_t [NumGroups-1:0] player_pos;
+  sf_issue_pkg::player_pos_t [NumGroups-1:0] player_rewind_pos;
+  logic [NumGroups-1:0]                 player_held;
+  phy_row_t [NumGroups-1:0]             power_want;
+  logic [NumGroups-1:0]                 power_send;
+  phy_row_t                             power_cmd;
+  logic                                 power_stop;
+  logic [NumGroups-1:0][NumChannels-1:0] power_row_mask;
+  logic [NumGroups-1:0]                 issue_busy;
+  logic [NumGroups-1:0]                 retry_busy;
+  logic [NumChannels-1:0]               chan_killed;
+  logic                                 power_busy;
   logic [NumGroups-1:0]                 mrr_valid;
   logic [NumGroups-1:0][NumChannels-1:0][7:0] mrr_data;
   logic                                 join_req;
   logic                                 join_ack;
   logic                                 join_refresh;
   logic [NumGroups-1:0]                 join_refresh_done;
+  logic [NumGroups-1:0]                 join_refresh_issue;
   rebuild_end_t                         rebuild_end;
 
   // Write data path
@@ -226,7 +239,7 @@ module sf_top
     end
   end
 
-  assign group_idle = sched_idle & issue_idle & align_idle;
+  assign group_idle = sched_idle & issue_idle & align_idle & {NumGroups{!power_busy}};
 
   // Registers
   sf_csr u_csr (
@@ -337,6 +350,7 @@ module sf_top
       .timing_cfg_i        (timing_cfg),
       .refresh_cfg_i       (refresh_cfg),
       .row_issue_i         (row_cmd[g]),
+      .join_issue_i        (join_refresh_issue[g]),
       .row_retire_i        (row_retire[g]),
       .row_requeue_i       (row_requeue[g]),
       .rank_self_refresh_i (rank_self_refresh[g]),
@@ -381,15 +395,19 @@ module sf_top
       .wr_retire_i         (wr_retire[g]),
       .col_requeue_valid_i (col_requeue_valid[g]),
       .col_requeue_i       (col_requeue[g]),
-      .pick_stop_i         (pick_stop[g]),
+      .pick_stop_i         (pick_stop[g] || power_stop),
       .banks_closed_i      (banks_closed[g]),
       .close_ok_o          (close_ok[g]),
+      .power_want_o        (power_want[g]),
+      .power_send_i        (power_send[g]),
+      .power_cmd_i         (power_cmd),
       .quiesce_req_i       (quiesce_req),
       .quiesce_ack_o       (quiesce_ack[g]),
       .idle_o              (sched_idle[g]),
       .join_i              (join_req),
       .join_refresh_i      (join_refresh),
-      .join_refresh_done_o (join_refresh_done[g])
+      .join_refresh_done_o (join_refresh_done[g]),
+      .join_refresh_issue_o(join_refresh_issue[g])
     );
 
     sf_issue u_issue (
@@ -412,10 +430,17 @@ module sf_top
       .row_requeue_o       (row_requeue[g]),
       .banks_closed_o      (banks_closed[g]),
       .close_ok_i          (close_ok[g]),
+      .power_stop_i        (power_stop),
+      .row_mask_i          (power_row_mask[g]),
+      .issue_busy_o        (issue_busy[g]),
+      .retry_busy_o        (retry_busy[g]),
       .inj_valid_i         (inj_valid[g]),
       .inj_cmd_i           (inj_cmd[g]),
       .inj_ready_o         (inj_ready[g]),
+      .inj_pos_i           (player_pos[g]),
       .player_rewind_o     (player_rewind[g]),
+      .player_rewind_pos_o (player_rewind_pos[g]),
+      .player_held_o       (player_held[g]),
       .wdb_rd_en_o         (wdb_rd_en[g]),
       .wdb_rd_slot_o       (wdb_rd_slot[g]),
       .wdb_rd_data_i       (wdb_rd_data[g]),
@@ -510,6 +535,29 @@ module sf_top
 
   end
 
+  // Power-state gate of both groups
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      chan_killed[c] = (chan_state[c] == CH_KILLED);
+    end
+  end
+
+  sf_issue_power u_power (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alert_window_i (phy_cfg.alert_window),
+    .alert_i        (phy_alert_i),
+    .killed_i       (chan_killed),
+    .want_i         (power_want),
+    .issue_busy_i   (issue_busy),
+    .retry_busy_i   (retry_busy),
+    .stop_o         (power_stop),
+    .send_o         (power_send),
+    .send_cmd_o     (power_cmd),
+    .row_mask_o     (power_row_mask),
+    .busy_o         (power_busy)
+  );
+
   // RAS
   sf_ras u_ras (
     .clk_i              (clk_i),
@@ -552,6 +600,9 @@ module sf_top
     .inj_cmd_o          (inj_cmd),
     .inj_ready_i        (inj_ready),
     .player_rewind_i    (player_rewind),
+    .player_pos_o       (player_pos),
+    .player_rewind_pos_i(player_rewind_pos),
+    .player_held_i      (player_held),
     .mrr_valid_i        (mrr_valid),
     .mrr_data_i         (mrr_data),
     .rb_set_valid_o     (rb_set_valid),
