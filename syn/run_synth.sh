@@ -90,7 +90,7 @@ wait
 # decoder variants renamed, so the instances bind to the unit netlists.
 glue="$out/sf_top"
 mkdir -p "$glue"
-TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
+/usr/bin/time -f "%e s %M kB" -o "$glue/resources.txt" env TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
   $macro_reads
   read_slang -D SYNTHESIS -D SF_ASAP7_MACROS -f $root/rtl/sf_top.f --top sf_top \
     $(printf -- '--blackboxed-module %s ' $blackboxes)
@@ -99,7 +99,7 @@ TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
   write_rtlil $glue/glue.il
 " > /dev/null
 params="$(grep -o '^    parameter \\[A-Za-z_0-9]*' "$glue/glue.il" | sort -u | awk '{printf " -unset %s", substr($2, 2)}')"
-TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
+TMPDIR=/tmp yosys -q -l "$glue/link.log" -p "
   read_rtlil $glue/glue.il
   setparam $params sf_top/*
   chtype -set sf_ecc_g0 sf_top/c:g_group?0?.u_ecc
@@ -108,49 +108,104 @@ TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
   write_verilog -noattr $glue/sf_top.v
 " > /dev/null
 
-netlists=("$glue/sf_top.v")
+# Timing runs. Cells are unplaced, so wires have no length, and only data pins are timed because
+# the reset is not buffered yet.
+read_libs="$(for lib in "$seq_lib" "$libs"/*.lib; do echo "read_liberty $lib"; done)
+$(for macro in $macros; do echo "read_liberty $platform/lib/NLDM/$macro.lib"; done)"
+read_lefs="read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+$(for macro in $macros; do echo "read_lef $platform/lef/$macro.lef"; done)"
+reports() {
+  cat <<TCL
+report_worst_slack -max -digits 1 > $1/wns.rpt
+report_tns -digits 1 > $1/tns.rpt
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -fields {fanout} -digits 1 > $1/worst_paths.rpt
+report_checks -path_delay max -group_path_count $2 -endpoint_path_count 1 -format json > $1/paths.json
+report_checks -path_delay max -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 1 > $1/failing.rpt
+TCL
+}
+
+# Every unit variant is buffered alone in OpenROAD. Ports get a buffer each, so a net crossing
+# into another unit fans out through that unit's own buffer tree in the linked block. OpenSTA
+# then times the buffered unit with the clock alone, which leaves its register-to-register paths.
+# The units named in SYNTH_MODELS also get an extracted timing model for the block.
+models=" ${SYNTH_MODELS-sf_sched} "
+time_variant() {
+  local name="$1" dir="$out/$1"
+  local model=""
+  if [[ "$models" == *" $name "* ]]; then model="$dir/model.lib"; fi
+  if [ -n "${SYNTH_REUSE:-}" ] && [ "$dir/timing/paths.json" -nt "$dir/$name.v" ] \
+    && { [ -z "$model" ] || [ -s "$model" ]; }; then return; fi
+  mkdir -p "$dir/timing"
+  rm -f "$dir/timing/"* "$dir/model.lib"
+  cat > "$dir/repair.tcl" <<TCL
+$read_lefs
+$read_libs
+read_verilog $dir/$name.v
+link_design $name
+read_sdc $root/syn/sf_unit.sdc
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_dont_touch [get_nets rst_ni]
+buffer_ports
+repair_design -pre_placement
+write_verilog $dir/buffered.v
+set counts [open $dir/counts.txt w]
+puts \$counts "cells [llength [get_cells *]]"
+puts \$counts "area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
+close \$counts
+TCL
+  cat > "$dir/timing.tcl" <<TCL
+$read_libs
+read_verilog $dir/buffered.v
+link_design $name
+read_sdc $root/syn/sf_unit.sdc
+$(reports "$dir/timing" 200)
+${model:+write_timing_model -library_name ${name}_model -cell_name $name $model}
+TCL
+  /usr/bin/time -f "%e s %M kB" -o "$dir/repair_resources.txt" \
+    openroad -no_init -exit "$dir/repair.tcl" > "$dir/repair.log" 2>&1 \
+    && /usr/bin/time -f "%e s %M kB" -o "$dir/timing_resources.txt" \
+      sta -no_init -exit "$dir/timing.tcl" > "$dir/timing.log" 2>&1 \
+    || echo "timing of $name failed (see $dir)"
+}
+for variant in "${variants[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
+  time_variant "${variant%% *}" &
+done
+wait
+
+# The whole block in OpenSTA, with port budgets on sf_top alone. Each unit instance gets its own
+# path group, so the reports list the worst paths ending in every unit.
+timing="$out/timing"
+mkdir -p "$timing"
+rm -f "$timing/"*
+block_reads=("read_verilog $glue/sf_top.v")
 for variant in "${variants[@]}"; do
   name="${variant%% *}"
-  [ -s "$out/$name/$name.v" ] || { echo "netlist of $name is missing"; exit 1; }
-  netlists+=("$out/$name/$name.v")
+  for file in "$name.v" buffered.v counts.txt timing/paths.json; do
+    [ -s "$out/$name/$file" ] || { echo "$name/$file is missing"; exit 1; }
+  done
+  if [[ "$models" == *" $name "* ]]; then
+    [ -s "$out/$name/model.lib" ] || { echo "timing model of $name is missing"; exit 1; }
+    block_reads+=("read_liberty $out/$name/model.lib")
+  else
+    block_reads+=("read_verilog $out/$name/buffered.v")
+  fi
 done
-
-# Link and time the whole block. Cells are unplaced, so wires have no length, and only data
-# pins are timed because the reset is not buffered yet. Reports are written after buffering
-# (timing/buffered) and again after sizing (timing), because sizing a block this large is slow.
-timing="$out/timing"
-mkdir -p "$timing/buffered"
-reports() {
-  echo "report_wns > $1/wns.rpt"
-  echo "report_tns > $1/tns.rpt"
-  echo "report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -digits 1 > $1/worst_paths.rpt"
-  echo "report_checks -path_delay max -group_path_count 2000 -endpoint_path_count 1 -format json > $1/paths.json"
-  echo "set counts [open $1/counts.txt w]"
-  echo "puts \$counts \"cells [llength [get_cells *]]\""
-  echo "puts \$counts \"area_um2 [format %.0f [expr {[rsz::design_area] * 1e12}]]\""
-  echo "puts \$counts \"failing endpoints [sta::endpoint_violation_count max]\""
-  echo "close \$counts"
+cat > "$timing/timing.tcl" <<TCL
+$read_libs
+$(printf '%s\n' "${block_reads[@]}")
+link_design -no_black_boxes sf_top
+read_sdc $root/syn/sf_top.sdc
+foreach unit [get_cells * -filter is_hierarchical==1] {
+  set name [get_full_name \$unit]
+  group_path -name \$name -to [get_cells "[string map {[ \\\\[ ] \\\\]} \$name]/*"]
 }
-{
-  echo "read_lef $platform/lef/asap7_tech_1x_201209.lef"
-  echo "read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
-  for macro in $macros; do echo "read_lef $platform/lef/$macro.lef"; done
-  for lib in "$seq_lib" "$libs"/*.lib; do echo "read_liberty $lib"; done
-  for macro in $macros; do echo "read_liberty $platform/lib/NLDM/$macro.lib"; done
-  for netlist in "${netlists[@]}"; do echo "read_verilog $netlist"; done
-  echo "link_design sf_top"
-  echo "read_sdc $root/syn/sf_top.sdc"
-  echo "source $platform/setRC.tcl"
-  echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}"
-  echo "set_dont_touch [get_nets rst_ni]"
-  echo "repair_design"
-  reports "$timing/buffered"
-  echo "repair_timing -setup -max_iterations ${SYNTH_REPAIR_ITERATIONS:-500}"
-  reports "$timing"
-} > "$timing/timing.tcl"
+$(reports "$timing" 20)
+TCL
 /usr/bin/time -f "%e s %M kB" -o "$timing/resources.txt" \
-  openroad -no_init -exit "$timing/timing.tcl" > "$timing/timing.log" 2>&1 \
-  || { echo "timing failed (see $timing/timing.log)"; exit 1; }
+  sta -no_init -exit "$timing/timing.tcl" > "$timing/timing.log" 2>&1 \
+  || { echo "timing of the block failed (see $timing/timing.log)"; exit 1; }
 
-python3 "$root/syn/summary.py" "$out" "$timing" "${variants[@]%% *}" > "$out/summary.txt"
+python3 "$root/syn/summary.py" "$out" "${variants[@]%% *}" > "$out/summary.txt"
 cat "$out/summary.txt"

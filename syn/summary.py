@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cells, area and worst paths of a make synth run: summary.py <build-dir> <timing-dir> <variant>..."""
+"""Cells, area, slack and run resources of a make synth run: summary.py <build-dir> <variant>..."""
 
 import json
 import re
@@ -8,115 +8,184 @@ from collections import Counter
 from pathlib import Path
 
 WORST_ENDPOINTS = 20
+ENDPOINT_LINE = re.compile(r"^(\S+) \((\S+)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)")
+
+
+def need(path):
+    if not path.is_file() or path.stat().st_size == 0:
+        sys.exit(f"{path} is missing")
+    return path.read_text()
 
 
 def read_stat(path):
     cells = 0
     area = 0.0
-    macros = Counter()
+    macros = 0
     macro_area = 0.0
-    for line in path.read_text().splitlines():
+    for line in need(path).splitlines():
         fields = line.split()
         if len(fields) == 3 and fields[2] == "cells":
             cells = int(fields[0])
         elif len(fields) == 3 and fields[2].startswith("fake") and fields[0].isdigit():
-            macros[fields[2]] += int(fields[0])
+            macros += int(fields[0])
             macro_area += float(fields[1])
         elif line.strip().startswith("Chip area for module"):
             area = float(fields[-1])
     return cells, area - macro_area, macros, macro_area
 
 
-def unit_of(instance):
-    if not instance:
+def read_counts(path):
+    text = need(path)
+    values = {}
+    for key in ("cells", "area_um2"):
+        match = re.search(rf"^{key} ([\d.]+)$", text, re.MULTILINE)
+        if not match:
+            sys.exit(f"{key} is missing from {path}")
+        values[key] = float(match.group(1))
+    return int(values["cells"]), values["area_um2"]
+
+
+def last_number(path):
+    return float(need(path).split()[-1])
+
+
+def failing_endpoints(path):
+    endpoints = []
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            match = ENDPOINT_LINE.match(line)
+            if match:
+                endpoints.append((match.group(1), float(match.group(5))))
+    elif not path.parent.is_dir():
+        sys.exit(f"{path} is missing")
+    return endpoints
+
+
+def resources(path):
+    fields = need(path).split()
+    if len(fields) != 4 or fields[1] != "s":
+        sys.exit(f"{path} does not hold a time and a peak memory")
+    return f"{float(fields[0]) / 60:6.1f} min {int(fields[2]) / 1048576:5.1f} GB"
+
+
+def unit_of(pin):
+    parts = pin.split("/")
+    if len(parts) == 1:
         return "port"
-    if "/" not in instance:
+    instance = parts[0]
+    if len(parts) == 2 and not re.fullmatch(r"(g_group\[\d\]\.)?u_\w+", instance):
         return "top"
-    name = instance.split("/", 1)[0]
-    match = re.fullmatch(r"g_group\[(\d)\]\.u_(\w+)", name)
+    match = re.fullmatch(r"g_group\[(\d)\]\.u_(\w+)", instance)
     if match:
         return f"{match.group(2)}[{match.group(1)}]"
-    return name.removeprefix("u_")
+    return instance.removeprefix("u_")
 
 
 def crossing(check):
     units = []
     for point in check["source_path"]:
-        unit = unit_of(point["instance"])
+        unit = unit_of(point["instance"] + "/pin" if point["instance"] else "port")
         if not units or units[-1] != unit:
             units.append(unit)
     return units
 
 
-def last_number(path):
-    return float(path.read_text().split()[-1])
-
-
 def main():
     out = Path(sys.argv[1])
-    timing = Path(sys.argv[2])
-    variants = sys.argv[3:]
+    variants = sys.argv[2:]
+    timing = out / "timing"
+    models = re.findall(r"^read_liberty \S+/(\w+)/model\.lib$", need(timing / "timing.tcl"), re.MULTILINE)
 
     # Instances per variant, from the glue netlist
     instances = Counter()
-    for line in (out / "sf_top" / "stat.txt").read_text().splitlines():
+    for line in need(out / "sf_top" / "stat.txt").splitlines():
         fields = line.split()
         if len(fields) == 3 and fields[2] in variants:
             instances[fields[2]] = int(fields[0])
 
-    print("Synthesis (Yosys, ASAP7 RVT, slow corner), per unit variant")
-    print(f"{'variant':<12} {'inst':>4} {'cells':>9} {'logic_um2':>11} {'macros':>7} {'macro_um2':>10}")
+    print("Units alone: Yosys cells, then after port buffers and repair_design, internal paths only")
+    print(
+        f"{'variant':<11} {'inst':>4} {'yosys':>9} {'cells':>9} {'logic_um2':>10} {'macros':>6}"
+        f" {'WNS_ps':>8} {'TNS_ps':>12} {'failing':>8}"
+    )
     total_cells = 0
     total_logic = 0.0
     total_macros = 0
     total_macro_area = 0.0
-    glue_cells, glue_area, _, _ = read_stat(out / "sf_top" / "stat.txt")
     for variant in variants:
-        cells, logic, macros, macro_area = read_stat(out / variant / "stat.txt")
         count = instances[variant]
         if count == 0:
             sys.exit(f"{variant} is not instantiated in sf_top")
-        print(f"{variant:<12} {count:>4} {cells:>9} {logic:>11.1f} {sum(macros.values()):>7} {macro_area:>10.1f}")
+        yosys_cells, _, macros, macro_area = read_stat(out / variant / "stat.txt")
+        cells, area = read_counts(out / variant / "counts.txt")
+        unit_timing = out / variant / "timing"
+        wns = last_number(unit_timing / "wns.rpt")
+        tns = last_number(unit_timing / "tns.rpt")
+        failing = len(failing_endpoints(unit_timing / "failing.rpt"))
+        print(
+            f"{variant:<11} {count:>4} {yosys_cells:>9} {cells:>9} {area - macro_area:>10.0f} {macros:>6}"
+            f" {wns:>8.1f} {tns:>12.1f} {failing:>8}"
+        )
         total_cells += count * cells
-        total_logic += count * logic
-        total_macros += count * sum(macros.values())
+        total_logic += count * (area - macro_area)
+        total_macros += count * macros
         total_macro_area += count * macro_area
+    glue_cells, glue_area, _, _ = read_stat(out / "sf_top" / "stat.txt")
     glue_cells -= sum(instances.values())
     total_cells += glue_cells
     total_logic += glue_area
-    print(f"{'sf_top glue':<12} {1:>4} {glue_cells:>9} {glue_area:>11.1f} {0:>7} {0:>10.1f}")
-    print(f"{'block':<12} {'':>4} {total_cells:>9} {total_logic:>11.1f} {total_macros:>7} {total_macro_area:>10.1f}")
+    print(f"{'sf_top glue':<11} {1:>4} {glue_cells:>9} {glue_cells:>9} {glue_area:>10.0f} {0:>6}")
+    print(
+        f"{'block':<11} {'':>4} {'':>9} {total_cells:>9} {total_logic:>10.0f} {total_macros:>6}"
+        f"  ({total_macro_area:.0f} um2 of macros)"
+    )
     print()
 
-    # Whole block after buffering and sizing
-    counts = (timing / "counts.txt").read_text()
-    print(f"Whole block in OpenROAD, unplaced ({timing.name})")
-    for key in ("cells", "area_um2", "failing endpoints"):
-        match = re.search(rf"^{key} (\d+)$", counts, re.MULTILINE)
-        if not match:
-            sys.exit(f"{key} is missing from {timing / 'counts.txt'}")
-        print(f"  {key}: {match.group(1)}")
-    print(f"  WNS {last_number(timing / 'wns.rpt'):.1f} ps, TNS {last_number(timing / 'tns.rpt'):.1f} ps")
+    # Whole block
+    endpoints = failing_endpoints(timing / "failing.rpt")
+    print("Whole block in OpenSTA, port budgets on sf_top only")
+    if models:
+        print(f"  through timing models: {', '.join(models)}")
+    wns = last_number(timing / "wns.rpt")
+    tns = last_number(timing / "tns.rpt")
+    print(f"  WNS {wns:.1f} ps, TNS {tns:.1f} ps")
+    print(f"  failing endpoints: {len(endpoints)}")
+    if models:
+        failing = len(endpoints)
+        for model in models:
+            unit_timing = out / model / "timing"
+            wns = min(wns, last_number(unit_timing / "wns.rpt"))
+            tns += instances[model] * last_number(unit_timing / "tns.rpt")
+            failing += instances[model] * len(failing_endpoints(unit_timing / "failing.rpt"))
+        print("  with the register-to-register paths inside the models added from their own runs:")
+        print(f"  WNS {wns:.1f} ps, TNS {tns:.1f} ps, failing endpoints {failing}")
     print()
 
-    checks = json.loads((timing / "paths.json").read_text())["checks"]
+    print("Failing endpoints of the block by the unit they end in (count, worst slack ps, TNS ps)")
+    by_unit = {}
+    for endpoint, slack in endpoints:
+        unit = unit_of(endpoint)
+        count, worst, total = by_unit.get(unit, (0, 0.0, 0.0))
+        by_unit[unit] = (count + 1, min(worst, slack), total + slack)
+    for unit, (count, worst, total) in sorted(by_unit.items(), key=lambda item: item[1][1]):
+        print(f"  {unit:<12} {count:>7} {worst:>9.1f} {total:>13.1f}")
+    print()
+
+    checks = json.loads(need(timing / "paths.json"))["checks"]
     checks.sort(key=lambda check: check["slack"])
-    print(f"Worst {WORST_ENDPOINTS} endpoints (slack ps, start, end, units crossed)")
+    print(f"Worst {WORST_ENDPOINTS} endpoints of the block (slack ps, start, end, units crossed)")
     for check in checks[:WORST_ENDPOINTS]:
         print(f"  {check['slack'] * 1e12:8.1f}  {check['startpoint']}  ->  {check['endpoint']}")
         print(f"            {' > '.join(crossing(check))}")
     print()
 
-    print(f"Worst path ending in each unit, and failing endpoints among the {len(checks)} reported")
-    worst = {}
-    failing = Counter()
-    for check in checks:
-        unit = unit_of(check["source_path"][-1]["instance"])
-        worst.setdefault(unit, check)
-        failing[unit] += check["slack"] < 0
-    for unit, check in sorted(worst.items(), key=lambda item: item[1]["slack"]):
-        print(f"  {unit:<12} {check['slack'] * 1e12:8.1f} {failing[unit]:>5}  {check['startpoint']}  ->  {check['endpoint']}")
-        print(f"  {'':<12} {'':>8} {'':>5}  {' > '.join(crossing(check))}")
+    print("Time and peak memory of each step")
+    print(f"  {'variant':<11} {'Yosys':>17}   {'OpenROAD repair':>17}   {'OpenSTA':>17}")
+    for variant in variants:
+        steps = [resources(out / variant / name) for name in ("resources.txt", "repair_resources.txt", "timing_resources.txt")]
+        print(f"  {variant:<11} {steps[0]:>17}   {steps[1]:>17}   {steps[2]:>17}")
+    print(f"  {'sf_top glue':<11} {resources(out / 'sf_top' / 'resources.txt'):>17}")
+    print(f"  {'block':<11} {'':>17}   {'':>17}   {resources(timing / 'resources.txt'):>17}")
 
 
 if __name__ == "__main__":
