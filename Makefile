@@ -9,13 +9,30 @@ JOBS           ?= $(shell nproc)
 TOP_F          := $(SF_ROOT)/rtl/sf_top.f
 LINT_VLT       := $(SF_ROOT)/rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top regs-check \
-        model formal beyond-design synth pnr mutants mutants-draw clean
+# Verilator builds go through ccache where it is installed, so a mutant copy of a bench
+# recompiles only the files its changed line reaches
+export OBJCACHE          ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR        ?= $(BUILD)/ccache
+export CCACHE_BASEDIR    ?= $(SF_ROOT)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+.PHONY: all ci ci-units lint lint-verilator lint-slang elab test test-units test-top regs-check \
+        model formal coverage beyond-design synth pnr mutants mutants-draw clean
 
 all: lint elab test
 
-# What CI runs
-ci: lint elab test mutants
+# What CI runs. The stages run side by side and each prints its time. The top-level build is
+# the longest path, so the unit benches run at lower priority and the mutants follow them to
+# reuse their compiled objects.
+ci:
+	$(MAKE) -k -j4 --output-sync=target ci-lint ci-elab ci-test-top ci-units
+
+ci-units:
+	nice -n 10 $(MAKE) ci-test-units; units=$$?; nice -n 10 $(MAKE) ci-mutants && exit $$units
+
+ci-%:
+	@bash -c 'TIMEFORMAT="== stage $*: %0R s, cpu %0U s user %0S s sys"; time $(MAKE) $*; status=$$?; \
+	  echo "== stage $*: exit $$status"; exit $$status'
 
 # Lint of the shipped configuration
 lint: lint-verilator lint-slang regs-check
@@ -50,6 +67,10 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
+
+# Line, branch and cover-point coverage over the unit benches and the top-level suite
+coverage:
+	$(PYTHON) scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 # Outside CI
 model:

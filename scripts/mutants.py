@@ -7,8 +7,12 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
+
+from run_suite import BENCH_JOBS
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -34,10 +38,20 @@ OPERATORS = [
     (r"~(?=[a-z_(])", ""),
 ]
 
-# Unit, RTL path prefix, bench that must catch its faults
-# Share of the 30 faults per unit, roughly by size and risk
-QUOTA = {"host": 4, "csr": 3, "sched": 5, "issue": 3, "align": 2, "ecc": 4, "raim": 3, "ras": 3, "rebuild": 3}
+# Share of the 30 faults per unit (control, data), roughly by size and risk, 15 of each in all
+QUOTA = {
+    "host": (2, 2),
+    "csr": (2, 1),
+    "sched": (3, 2),
+    "issue": (1, 2),
+    "align": (1, 1),
+    "ecc": (2, 2),
+    "raim": (1, 2),
+    "ras": (2, 1),
+    "rebuild": (1, 2),
+}
 
+# Unit, RTL path prefix, bench that must catch its faults
 UNITS = {
     "host": ("rtl/host", "host_unit"),
     "csr": ("rtl/csr", "regs_unit"),
@@ -106,10 +120,26 @@ def draw(args):
     if TABLE.exists():
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    taken = {(r["file"], r["line"]) for r in rows}
+
+    # A row whose line was rewritten leaves the table before the draw, and its id is not reused
+    next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    kept = []
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row["line"])
+        if (number <= len(lines) and lines[number - 1] == row["old"]) or lines.count(row["old"]) == 1:
+            kept.append(row)
+        else:
+            print(f"row {row['id']} leaves the table: its line is gone")
+    rows = kept
+
+    # A row's line may have moved since its draw, so its text marks it as taken too
+    taken = {(r["file"], r["line"]) for r in rows} | {(r["file"], r["old"]) for r in rows}
     pool = []
     for unit in UNITS:
-        pool += [(unit,) + c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+        pool += [(unit,) + c for c in candidates(unit)
+                 if (c[0], str(c[1])) not in taken and (c[0], c[2]) not in taken]
     listing = ROOT / "build" / "mutants" / "pool.txt"
     listing.parent.mkdir(parents=True, exist_ok=True)
     listing.write_text("".join(f"{i}\n" for i in range(len(pool))))
@@ -117,9 +147,15 @@ def draw(args):
     seed.write_bytes(bytes(range(256)) * 64)
     order = subprocess.run(["shuf", "--random-source", str(seed), str(listing)],
                            capture_output=True, text=True, check=True).stdout.split()
-    want = {unit: {"control": (quota + 1) // 2, "data": quota // 2} for unit, quota in QUOTA.items()}
+    want = {unit: {"control": control, "data": data} for unit, (control, data) in QUOTA.items()}
     scratch = ROOT / "build" / "mutants" / "draw"
-    next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+
+    # Every candidate fails lint if the tree itself does not pass it
+    shutil.rmtree(scratch, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", scratch / "rtl")
+    if not lint_copy(scratch):
+        print("the unmodified RTL fails slang, so nothing can be drawn", file=sys.stderr)
+        return 1
     for row in rows:
         if row["unit"] in want and want[row["unit"]][row["kind"]] > 0:
             want[row["unit"]][row["kind"]] -= 1
@@ -152,25 +188,33 @@ def draw(args):
 
 
 # Benches by build cost, so the longest start first
-COST = ["sched_unit", "ecc_unit", "regs_unit", "issue_unit", "host_unit"]
+COST = ["top", "sched_unit", "ecc_unit", "regs_unit", "issue_unit", "host_unit"]
 
-# A mutant build runs once, so benches whose runs take seconds compile their C++ without
-# optimization, which saves about a third of the compile time. The scheduler bench runs for
-# minutes and is eight times slower unoptimized, so it keeps the default.
+# Without ccache a mutant build shares nothing with the bench's own build, so benches whose runs
+# take seconds compile their C++ without optimization, which saves about a third of the compile
+# time. The scheduler bench runs for minutes and is eight times slower unoptimized.
 UNOPTIMIZED = {"ecc_unit", "regs_unit", "issue_unit", "host_unit"}
 
 
 def run_test(copy, test, build):
-    env = dict(os.environ, SF_ROOT=str(copy), SF_MUTANT="1", JOBS="2", SF_BUILD_JOBS="2")
-    if test in UNOPTIMIZED:
+    """Runs a unit bench ("sched_unit") or one top-level test ("top:test_smoke") on the copy."""
+    bench, _, name = test.partition(":")
+    env = dict(os.environ, SF_ROOT=str(copy), SF_MUTANT="1", JOBS=str(BENCH_JOBS.get(bench, 2)),
+               SF_BUILD_JOBS="2", SF_TEST_JOBS="2")
+    if bench in UNOPTIMIZED and not os.environ.get("OBJCACHE"):
         env["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-    command = ["bash", str(copy / BENCHES[test]), str(build)]
+    if bench == "top":
+        command = ["bash", str(copy / "dv" / "run_tests.sh"), str(build), name]
+    else:
+        command = ["bash", str(copy / BENCHES[bench]), str(build)]
+    # The test runs in its own process group, so a time-out stops its build and runs too
+    proc = subprocess.Popen(command, cwd=copy, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        proc = subprocess.run(command, cwd=copy, env=env, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, timeout=1800)
+        log = proc.communicate(timeout=3600)[0]
     except subprocess.TimeoutExpired:
-        return "timeout", ""
-    log = proc.stdout
+        os.killpg(proc.pid, signal.SIGKILL)
+        return "timeout", proc.communicate()[0]
     if proc.returncode == 0:
         return "survived", log
     # Only a bench that ran and failed counts; a build or set-up error is no kill
@@ -182,7 +226,7 @@ def run_test(copy, test, build):
     # A case that already fails without the fault, as a listed known issue, kills nothing
     failed = re.findall(r"^FAIL:? +(\S+)", log, re.M)
     known = known_failures()
-    if failed and all(f"{test}/{name}" in known for name in failed):
+    if failed and all(f"{bench}/{name}" in known for name in failed):
         return "survived", log
     return "killed", log
 
@@ -208,16 +252,20 @@ def run(args):
         rows = list(csv.DictReader(handle, delimiter="\t"))
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    start = time.time()
     killed, bad = 0, []
-    chosen = [row for row in rows if row["unit"] in enabled]
-    for row in rows:
-        if row["unit"] not in enabled:
-            print(f"mutant {row['id']:>2} {row['unit']:<8} not run: unit not yet enabled")
-    order = sorted(chosen, key=lambda row: COST.index(row["test"]) if row["test"] in COST else len(COST))
+    if args.ids:
+        chosen = [row for row in rows if row["id"] in args.ids.split(",")]
+    else:
+        chosen = [row for row in rows if row["unit"] in enabled]
+        for row in rows:
+            if row["unit"] not in enabled:
+                print(f"mutant {row['id']:>2} {row['unit']:<8} not run: unit not yet enabled")
+    order = sorted(chosen, key=lambda row: COST.index(row["test"].partition(":")[0]))
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
         results = dict(zip((row["id"] for row in order), pool.map(lambda row: one(row, build, args.keep), order)))
-    outcomes = [results[row["id"]] for row in chosen]
-    for row, outcome in zip(chosen, outcomes):
+    for row in chosen:
+        outcome, seconds = results[row["id"]]
         number = int(row["line"])
         status = outcome
         if outcome == "killed":
@@ -228,12 +276,15 @@ def run(args):
             status += f" (waived: {waived[row['id']]})"
         else:
             bad.append(row["id"])
-        print(f"mutant {row['id']:>2} {row['unit']:<8} {row['kind']:<7} {status:<9} {row['file']}:{number} by {row['test']}")
-    print(f"{killed} killed, {len(bad)} not killed: {' '.join(bad) if bad else 'none'}")
+        print(f"mutant {row['id']:>2} {row['unit']:<8} {row['kind']:<7} {status:<9} {row['file']}:{number} "
+              f"by {row['test']} ({seconds:.0f} s)")
+    print(f"{killed} killed, {len(bad)} not killed: {' '.join(bad) if bad else 'none'}, "
+          f"{time.time() - start:.0f} s")
     return 1 if bad else 0
 
 
 def one(row, build, keep):
+    start = time.time()
     copy = build / f"m{row['id']}"
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -246,7 +297,7 @@ def one(row, build, keep):
         # Edits above the line move it; a unique identical line is the same line
         matches = [i + 1 for i, text in enumerate(content) if text.rstrip("\n") == row["old"]]
         if len(matches) != 1:
-            return "line gone"
+            return "line gone", 0
         number = matches[0]
     content[number - 1] = row["new"] + "\n"
     target.write_text("".join(content))
@@ -254,7 +305,7 @@ def one(row, build, keep):
     (build / f"m{row['id']}.log").write_text(log)
     if not keep:
         shutil.rmtree(copy, ignore_errors=True)
-    return outcome
+    return outcome, time.time() - start
 
 
 def main():
@@ -265,6 +316,7 @@ def main():
     r.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     r.add_argument("--jobs", type=int, default=2)
     r.add_argument("--keep", action="store_true")
+    r.add_argument("--ids", help="comma-separated rows to run, enabled or not")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -23,6 +24,10 @@ SUITES = [
     ("rebuild_unit", "units", ["bash", "dv/unit/rebuild/run.sh"], 600),
 ]
 
+# Build jobs per bench. The scheduler bench passes JOBS to Verilator, which then also groups its
+# C++ into that many files. Eight groups let a mutant copy take most of its objects from ccache.
+BENCH_JOBS = {"sched_unit": 8}
+
 RESULT = re.compile(r"^(PASS|FAIL)\s*:?\s+(\S+)")
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed")
 
@@ -39,23 +44,27 @@ def known_issues():
     return known
 
 
-def run(suite, build, jobs):
+def run(suite, build, jobs, scale):
     name, _, command, limit = suite
+    limit *= scale
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "suite.log"
     # The top-level model is the longest build, and its runs fill every core once it is built
-    env = dict(os.environ, JOBS="2", SF_BUILD_JOBS="2")
+    env = dict(os.environ, JOBS=str(BENCH_JOBS.get(name, 2)), SF_BUILD_JOBS="2")
     if name == "top":
-        env.update(SF_BUILD_JOBS=str(max(2, jobs // 2)), SF_TEST_JOBS=str(jobs))
+        env.update(SF_BUILD_JOBS=str(jobs), SF_TEST_JOBS=str(jobs))
     start = time.time()
-    try:
-        with open(log, "w") as out:
-            proc = subprocess.run(command + [str(folder)], cwd=ROOT, stdout=out, env=env,
-                                  stderr=subprocess.STDOUT, timeout=limit)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    # A suite runs in its own process group, so a time-out stops its builds and runs too
+    with open(log, "w") as out:
+        proc = subprocess.Popen(command + [str(folder)], cwd=ROOT, stdout=out, env=env,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = proc.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            code = "timeout"
     return name, code, log, time.time() - start
 
 
@@ -63,16 +72,17 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build"))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", choices=["units", "top"])
+    parser.add_argument("--only", choices=["units"] + [s[0] for s in SUITES])
+    parser.add_argument("--time-scale", type=float, default=1.0, help="factor on every time limit")
     args = parser.parse_args()
     build = pathlib.Path(args.build)
-    suites = [s for s in SUITES if args.only in (None, s[1])]
+    suites = [s for s in SUITES if args.only in (None, s[0], s[1])]
     known = known_issues()
 
     passed, failed, known_failed = 0, [], []
     workers = max(1, min(len(suites), args.jobs // 2 or 1))
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        for name, code, log, seconds in pool.map(lambda s: run(s, build, args.jobs), suites):
+        for name, code, log, seconds in pool.map(lambda s: run(s, build, args.jobs, args.time_scale), suites):
             text = log.read_text(errors="replace").splitlines()
             results = [RESULT.match(line) for line in text]
             results = [m for m in results if m]
