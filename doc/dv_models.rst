@@ -107,11 +107,14 @@ Each row keeps the number of ACTs since the last RFM covering its bank or the
 last refresh-window boundary of its rank, whichever is later. A window ends
 every ``window_refs`` refreshes of the rank, counted in REFsb commands divided
 by the bank count. A count above ``hot_threshold`` is a violation, and
-``max_row_acts_in_window`` holds the largest count seen. The controller clears
+``max_row_acts_in_window`` holds the largest count seen, and
+``row_peak_of()`` gives the largest count of one row, so a test can print how
+close each hammered row came to the threshold. The controller clears
 its trackers when the boundary refresh retires, and in same-bank mode other
 banks keep taking ACTs until then, so the model starts the new window
 ``window_delay`` cycles after the boundary refresh arrived. Tests set it to
-``alert_window + 1``. The two row-hammer violations are also counted on their
+``ca_window``, because a REF retires ``ca_window`` cycles after issue and an
+ACT in that cycle was picked before the clear. The two row-hammer violations are also counted on their
 own, in ``raa_violations`` and ``hot_row_violations``.
 
 Data

@@ -130,10 +130,12 @@ test_rebuild_second_kill     a second channel lost during the walk, by a stuck a
                              the rebuilt channel stays REBUILDING with a frozen watermark, lines below
                              it read correctly and lines at or above it return SLVERR, even after a
                              host rewrites them.
-test_rebuild_refresh_limit   SHARE 64 and saturated host traffic for 16 refresh intervals with
-                             POSTPONE_MAX 2 to 4, same-bank or all-bank refresh by seed. Refresh is
-                             postponed to within one of its limit, never past it, and the DIMMs see
-                             no violation.
+test_rebuild_refresh_limit   SHARE 64 and row-hit host traffic on one row of every bank group with
+                             open pages, REFI 390, no pull-in and POSTPONE_MAX 1 to 3, same-bank or
+                             all-bank refresh by seed. The owed count, rebuilt from the REFs on the
+                             PHY and counted from ``CTRL.ENABLE``, reaches POSTPONE_MAX in both
+                             groups and never passes it, the DIMMs see no violation, and the number
+                             of refreshes sent at the limit is printed.
 test_rebuild_stale_ue        lines whose burst on another channel is destroyed while the new DIMM
                              holds their data from before the kill. They read SLVERR before and after
                              the walk passes them, their stripe is rewritten as poison, and they read
@@ -143,7 +145,8 @@ test_rebuild_page_policy     rebuild under saturated traffic with closed and the
                              the bank state of the rebuilt channel equals the others from its join,
                              and the DIMMs see no violation.
 test_rebuild_reset_mid       ``CTRL.ENABLE`` cleared while the rebuild list plays (no join until it is
-                             set again) and in mid-walk (the watermark holds, then moves on), then a
+                             set again) and in mid-walk (once the steps in flight have completed the
+                             watermark holds, then moves on), then a
                              reset in mid-walk under traffic. After the reset every channel reads
                              HEALTHY and the watermarks zero, firmware kills the channel again and a
                              new rebuild starts from the first line.
@@ -158,8 +161,11 @@ test_row_hammer              two to four rows in four banks per group and twelve
                              enough to be reached (seeds 1 to 4) or drawn over the full field range
                              (5 and 6), with CA-parity alerts on REF and RFM in half the seeds. No
                              DIMM RAA count passes RAA.MMT and no row passes HOT_ROW.THRESHOLD
-                             within a refresh window. Seeds from 7 put HOT_ROW.THRESHOLD below
-                             RAA.MMT and hammer a single row in one bank.
+                             within a refresh window. Seeds 7 to 10 put HOT_ROW.THRESHOLD below
+                             RAA.IMT and hammer a single row in one bank, so the tracker's forced
+                             RFM is the one that binds, and at least one row must reach the
+                             threshold. Every run prints the largest count of each hammered row
+                             since its last RFM or window start against the threshold.
 ============================ ==========================================================================
 
 Use case 5: every parameter set legal and fast
@@ -189,9 +195,12 @@ test_refresh_load            refresh under saturated traffic in both refresh mod
 test_shadow_commit           a slower shadow set committed under saturated closed-page traffic, and
                              the fast set committed back. TIMING_* read back, the shortest ACT to
                              column spacing follows RCD each time, zero violations across the switch.
-test_refresh_postpone_limit  saturated row-hit reads at REFI 390 with POSTPONE_MAX 1, 4, 8 and 15 (by
-                             seed) in both refresh modes. The DIMM's refresh count never exceeds
-                             ``POSTPONE_MAX + 1``.
+test_refresh_postpone_limit  reads of one open row in every bank group of bank 0, kept queued on all
+                             ports without a gap, at REFI 390 with no pull-in and POSTPONE_MAX 1, 2,
+                             4 and 8 (by seed) in both refresh modes. The owed count rebuilt from the
+                             REFs on the PHY reaches POSTPONE_MAX in both groups and never passes
+                             it, the DIMM's refresh count never exceeds ``POSTPONE_MAX + 1``, and
+                             the number of refreshes sent at the limit is printed.
 ============================ ==========================================================================
 
 Use case 6: alert retry is exact
@@ -218,8 +227,13 @@ test_power_alert             alerts on PDE, PDX, SRE and SRX. Resend to the aler
 test_power_down              power-down entry after SCHED_PD.IDLE idle cycles and exit on traffic, data
                              intact.
 test_rw1_older_read          a read accepted before a write of its line but issued after it, with the
-                             write's CRC failing on one channel, healthy and with a killed channel. The
-                             read returns the old or the new line, never SLVERR.
+                             write's CRC failing on one channel, healthy and with a killed channel. A
+                             first write of the line, the read and the second write are queued while
+                             the rank is in self-refresh. After SRX both wait for the first write,
+                             and tCCD_L_WR is shorter than tWTR_L, so the second write issues ahead
+                             of the older read, which follows inside its alert window. The read
+                             returns the old or the new line, never SLVERR, and the case must be
+                             reached in at least half of 16 attempts per phase.
 test_rw2_held_read           a write-CRC alert while a read held by a write of its line is followed by a
                              younger read of another line. Both reads return their data.
 test_rw3_late_data           ``rd_lat`` at a ``RD_LAT_MAX`` of 40 with ``ALERT_WINDOW`` 12, CA-parity
@@ -227,8 +241,11 @@ test_rw3_late_data           ``rd_lat`` at a ``RD_LAT_MAX`` of 40 with ``ALERT_W
 test_rw4_long_pulse          12-cycle alert pulses with ``CA_WINDOW`` 2 and ``RETRY_LIMIT`` 2. No kill,
                              one log entry per alert, and a channel bucket set to one charge above the
                              alert count kills only at the next alert.
-test_dr7_power_alerts        CA-parity errors on PDE, PDX, SRE and SRX. Zero DIMM violations, memory
-                             equal to the reference.
+test_dr7_power_alerts        CA-parity errors on PDE, PDX, SRE and SRX. Every power-state command has
+                             ``ALERT_WINDOW`` cycles without a command or an alert on any channel
+                             before it and without a command after it, a resend goes only to
+                             channels that raised an alert, and at least one resend is seen. Zero
+                             DIMM violations, memory equal to the reference.
 test_player_rewind           CA-parity errors on MRWs in the middle of a two-rank init list. Every MRW
                              of the list reaches every channel finally exactly once (replay check and
                              the DIMM model's count of executed mode register writes).
@@ -249,8 +266,10 @@ must reach every channel in service finally exactly once, every host read
 must give exactly one final RD of its line on each channel, a command dropped
 in a CA-parity block or a WR whose data failed its CRC must never be final,
 and the final REFsb commands of a rank must walk the bank indexes in order. A
-command whose verdict changes when its window is moved by one cycle counts
-either way.
+read is held by every earlier unretired WR of its line and by the read before
+it, whether or not a retry later returns that command, because the hardware
+cannot know that at issue. A command whose verdict changes when its window is
+moved by one cycle counts either way.
 
 Host interface, reset and corner cases
 --------------------------------------
@@ -399,9 +418,9 @@ the coverage database.
 Status
 ======
 
-The test lists hold 26 top-level tests, run 32 times on fixed seeds, and all
-of them pass under ``make test``. The unit benches under ``make test`` all
-pass as well:
+The test lists hold 60 top-level tests, run 88 times on fixed seeds. Every
+test that fails is listed with its reason in the known issues, and the
+unit benches under ``make test`` are:
 
 =========== ======= ================================================
 Bench       Tests   Notes
@@ -414,18 +433,12 @@ regs_unit   14      includes join_handshake and player_rewind
 dimm_unit   57
 =========== ======= ================================================
 
-The beyond-design trials run on the decoder and RAIM stage in ecc_unit, not
-yet through the ports, so test_beyond_design is still to be written. Every
-top-level test runs DDR5-6400 with 16 Gb devices, and none of them has seen
-a DIMM timing violation. Random parameter sets are drawn only in sched_unit.
+The rebuild, row-hammer, random-parameter and beyond-design tests now run
+through the ports. Tests that the plan names but the lists do not hold
+(test_seq_stream, test_random_lines, test_peak_mix, test_timing_commit and
+test_hammer_alert among them) are covered by the tests listed above under
+other names or not yet written. Coverage is not yet measured, so the cover
+points above have not been read.
 
-Every other test in this plan is not yet written. Among them are all rebuild
-and row-hammer tests, test_random_params, test_seq_stream, test_random_lines,
-test_peak_mix, test_timing_commit and the power-state alert test, and
-``CTRL.ENABLE`` cleared under traffic is not covered. The features behind
-the rebuild, scrub and power-state tests are not built. Coverage is not yet
-measured, so the cover points above have not been read.
-
-``make mutants`` kills 28 of 30 planted faults, and the other 2 are waived
-with their reasons in the waiver list. ``make model`` passes for
-both Murphi models, and their results are in the retry model document.
+The state of the planted faults is given in the known issues, and the
+results of ``make model`` in the retry model document.

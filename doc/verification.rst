@@ -75,7 +75,10 @@ added to both check symbols. The decoder removes the key, finds the syndromes
 and corrects one error, one erasure or two erasures.
 
 ``sf_ref_ras`` replays the decode rules on the bursts a DIMM model would
-return. It applies the injected device faults and dead-channel kinds, decodes
+return. It applies the injected device faults to the device's pins, as the
+DIMM model does, so a fixed pattern becomes a different symbol error in each
+codeword through the rotation of the data layout. It applies the dead-channel
+kinds, decodes
 each channel with its marks, forms the erasure set and runs the parity
 cross-check with its blame rule. Random faults (garbage devices, garbage or
 stale channels) are drawn four times. The outcome is OKAY when every draw
@@ -181,3 +184,42 @@ failed``, and exits non-zero on any failure. One test runs by hand as::
 ``+WATCHDOG=<cycles>`` overrides the cycle watchdog of a test. A test prints
 ``TEST PASSED: <name>`` and ends with ``$finish``, or prints ``TEST FAILED:
 <name>: <reason>`` and ends with ``$fatal``.
+
+Continuous integration
+======================
+
+``.ci/run`` installs the tools it needs, or stops and names the one it
+cannot install, and then runs ``make ci`` on ``JOBS`` cores (all of them by
+default). Lint, elab, the top-level suite and the unit benches run side by
+side, and the planted faults follow the unit benches. The top-level model is
+built once per run and is the longest path, so the unit benches and the
+faults run at a lower priority. Every stage prints its time.
+
+Verilator builds go through ccache when it is installed. A planted fault then
+recompiles only the C++ that its changed line reaches and takes the rest from
+the bench's own build in the same run.
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and
+15 in data logic, each with the test that must catch it. That is a unit bench
+wherever one reaches the line, or ``top:<test>`` for a single top-level test.
+``make mutants`` applies each fault to a copy of the repository and runs its
+test. A fault that survives fails the target unless it is one of at most two
+waived in ``dv/mutants/waivers.txt``, each with its reason. The rows of a
+unit join CI once the unit's own tests pass (``enabled_units.txt``).
+
+Coverage
+--------
+
+``make coverage`` builds every unit bench and the top-level testbench with
+Verilator line coverage (branches included, toggle coverage off) and the
+``SF_COVER`` points, runs the full suite, merges the data with
+``verilator_coverage`` and prints lines, branches and cover points per unit.
+It fails below 90% of the RTL's lines or branches, or when a cover point is
+never hit. Points of several instances of one module count once. Testbench
+files are left out, and so is the generated code table
+(``sf_ecc_tables_pkg``), which holds no logic. The target runs outside
+``make ci`` because it needs its own build of every bench and of the
+top-level model.

@@ -23,7 +23,7 @@ class sf_dimm_cfg;
   int hot_threshold = 512;
 
   // Cycles from a refresh reaching the DIMM to the refresh-window boundary it makes, for a
-  // controller that clears its trackers at retirement (alert_window plus one)
+  // controller that clears its trackers when the REF retires, ca_window after issue
   int window_delay  = 0;
 
   // Alert timing in controller cycles: CA-parity rise after the command (1 to 12) and pulse

@@ -137,8 +137,10 @@ class sf_dimm_model;
   bit     burst_write[4];
   int     burst_pos;
 
-  // Row activation counts since the bank's last RFM, within a refresh window
+  // Row activation counts since the bank's last RFM, within a refresh window, and the
+  // largest such count each row has reached
   sf_row_count_t row_acts[int unsigned];
+  int            row_peak[int unsigned];
 
   // Data in flight
   sf_dimm_write wr_queue[$];
@@ -175,6 +177,7 @@ class sf_dimm_model;
     mr_received.delete();
     foreach (row_received[r, op]) row_received[r][op] = 0;
     row_acts.delete();
+    row_peak.delete();
     wr_queue.delete();
     rd_queue.delete();
     pending_wr.delete();
@@ -733,12 +736,20 @@ class sf_dimm_model;
     end
     entry.count++;
     row_acts[key] = entry;
+    if (!row_peak.exists(key) || entry.count > row_peak[key]) row_peak[key] = entry.count;
     if (entry.count > max_row_acts_in_window) max_row_acts_in_window = entry.count;
     if (cfg.hot_threshold > 0 && entry.count > cfg.hot_threshold) begin
       if (check_enable) hot_row_violations++;
       violate($sformatf("row activated %0d times since its bank's last RFM or window start, threshold %0d",
                         entry.count, cfg.hot_threshold));
     end
+  endfunction
+
+  // Largest count of a row since its bank's last RFM or window start, 0 for a row never activated
+  function int row_peak_of(int r, int g, int b, int row);
+    int unsigned key;
+    key = {r[1:0], g[2:0], b[1:0], row[17:0]};
+    return row_peak.exists(key) ? row_peak[key] : 0;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -79,7 +79,7 @@ class sf_param_set;
     if (floor_window < 12) floor_window = 12;
     if (env.dcfg.ca_alert_delay > floor_window) floor_window = env.dcfg.ca_alert_delay;
     env.fw.alert_window = floor_window + int'($urandom % (33 - floor_window));
-    env.dcfg.window_delay = env.fw.alert_window + 1;
+    env.dcfg.window_delay = env.fw.ca_window;
   endfunction
 
   // The whole set. Timing registers take the formula's value plus random slack.

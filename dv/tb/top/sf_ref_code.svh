@@ -149,21 +149,37 @@ class sf_ref_code;
     return mul(mul(h, ChanFactor[chan]), 8'(1 << w));
   endfunction
 
-  // Burst bit 40b + i is lane i of beat b; symbol bit j < 4 sits in beat 2w, j >= 4 in beat 2w+1
-  function bit [7:0] get_symbol(bit [639:0] burst, int w, int dev);
-    bit [7:0] sym;
-    for (int j = 0; j < 4; j++) begin
-      sym[j]     = burst[40 * (2 * w) + 4 * dev + j];
-      sym[j + 4] = burst[40 * (2 * w + 1) + 4 * dev + j];
+  // Burst bit 40b + i is lane i of beat b. Pin bit p of a device sits in beat 2w for p < 4 and
+  // in beat 2w+1 for p >= 4.
+  function bit [7:0] get_pins(bit [639:0] burst, int w, int dev);
+    bit [7:0] pins;
+    for (int p = 0; p < 4; p++) begin
+      pins[p]     = burst[40 * (2 * w) + 4 * dev + p];
+      pins[p + 4] = burst[40 * (2 * w + 1) + 4 * dev + p];
     end
+    return pins;
+  endfunction
+
+  function void set_pins(ref bit [639:0] burst, input int w, input int dev, input bit [7:0] pins);
+    for (int p = 0; p < 4; p++) begin
+      burst[40 * (2 * w) + 4 * dev + p]     = pins[p];
+      burst[40 * (2 * w + 1) + 4 * dev + p] = pins[p + 4];
+    end
+  endfunction
+
+  // Symbol bit j of codeword w drives pin bit (j + w) mod 8
+  function bit [7:0] get_symbol(bit [639:0] burst, int w, int dev);
+    bit [7:0] pins;
+    bit [7:0] sym;
+    pins = get_pins(burst, w, dev);
+    for (int j = 0; j < 8; j++) sym[j] = pins[(j + w) % 8];
     return sym;
   endfunction
 
   function void set_symbol(ref bit [639:0] burst, input int w, input int dev, input bit [7:0] sym);
-    for (int j = 0; j < 4; j++) begin
-      burst[40 * (2 * w) + 4 * dev + j]     = sym[j];
-      burst[40 * (2 * w + 1) + 4 * dev + j] = sym[j + 4];
-    end
+    bit [7:0] pins;
+    for (int j = 0; j < 8; j++) pins[(j + w) % 8] = sym[j];
+    set_pins(burst, w, dev, pins);
   endfunction
 
   function sf_chan_cws_t burst_to_cws(bit [639:0] burst);

@@ -99,7 +99,7 @@ class sf_ref_ras;
     bit [639:0]  other[5];
     bit [2047:0] other_line;
     dram_addr_t  other_addr;
-    bit [7:0]    sym;
+    bit [7:0]    pins;
 
     missing = 0;
     burst   = stored;
@@ -117,19 +117,20 @@ class sf_ref_ras;
       default: ;
     endcase
 
+    // Device faults act on the pins, as in the DIMM model, so their symbol errors rotate with w
     for (int d = 0; d < 10; d++) begin
       if (dev_kind[group][chan][d] == 0) continue;
       for (int w = 0; w < 8; w++) begin
-        sym = code.get_symbol(burst, w, d);
+        pins = code.get_pins(burst, w, d);
         case (dev_kind[group][chan][d])
-          1: sym ^= dev_pattern[group][chan][d];
-          2: sym = 8'h00;
-          3: sym = 8'hff;
-          4: sym = 8'($urandom);
-          5: sym ^= 8'h11;
+          1: pins ^= dev_pattern[group][chan][d];
+          2: pins = 8'h00;
+          3: pins = 8'hff;
+          4: pins = 8'($urandom);
+          5: pins ^= 8'h11;
           default: ;
         endcase
-        code.set_symbol(burst, w, d, sym);
+        code.set_pins(burst, w, d, pins);
       end
     end
     return burst;

@@ -204,9 +204,7 @@ class sf_replay_check extends sf_phy_observer;
     foreach (stream[i]) begin
       sf_replay_cmd entry;
       entry = stream[i];
-      while (recent_writes.size() != 0 &&
-             (recent_writes[0].retire <= entry.cycle || recent_writes[0].verdict == Returned))
-        void'(recent_writes.pop_front());
+      while (recent_writes.size() != 0 && recent_writes[0].retire <= entry.cycle) void'(recent_writes.pop_front());
       if (entry.is_row || entry.col.op == COL_MRW) begin
         entry.retire = entry.cycle + ca_window;
       end else if (entry.col.op == COL_WR) begin
@@ -215,15 +213,16 @@ class sf_replay_check extends sf_phy_observer;
         entry.retire = entry.cycle + ca_window;
         if (entry.col.op == COL_RD) begin
           foreach (recent_writes[w])
-            if (recent_writes[w].addr == entry.addr && recent_writes[w].verdict != Returned &&
-                recent_writes[w].retire > entry.retire)
+            if (recent_writes[w].addr == entry.addr && recent_writes[w].retire > entry.retire)
               entry.retire = recent_writes[w].retire;
         end
         if (entry.retire <= last_read) entry.retire = last_read + 1;
       end
+
+      // A write or read that a retry returns still holds the reads behind it, because the
+      // hardware cannot know its fate before the alert
       entry.verdict = classify(entry.cycle, entry.retire);
-      if (!entry.is_row && (entry.col.op == COL_RD || entry.col.op == COL_MRR) && entry.verdict != Returned)
-        last_read = entry.retire;
+      if (!entry.is_row && (entry.col.op == COL_RD || entry.col.op == COL_MRR)) last_read = entry.retire;
       if (!entry.is_row && entry.col.op == COL_WR) recent_writes.push_back(entry);
     end
   endfunction

@@ -10,6 +10,7 @@ package sf_tb_pkg;
   `include "sf_ref_ras.svh"
   `include "sf_axi_txn.svh"
   `include "sf_replay_check.svh"
+  `include "sf_refresh_watch.svh"
   `include "sf_scoreboard.svh"
   `include "sf_axi_agent.svh"
   `include "sf_apb_driver.svh"

@@ -198,17 +198,18 @@ class test_row_hammer extends sf_param_test_base;
 
     // Odd seeds refresh same-bank, seeds 2 and 3 of every four raise alerts on REF and RFM.
     // Seeds 1 to 4 draw low thresholds, 5 and 6 the full fields, and from 7 on a hot-row
-    // threshold below RAA.MMT with one bank hammering a single row.
+    // threshold below RAA.IMT with one bank hammering a single row.
     env.dcfg.same_bank = seed % 2;
     refresh_alerts     = (seed / 2) % 2;
     tier               = (seed - 1) / 4;
     hot_focus          = seed > 6;
     if (tier == 0 || hot_focus) begin
-      env.dcfg.raa_imt      = sf_param_set::log_uniform(4, 48);
+      env.dcfg.raa_imt      = sf_param_set::log_uniform(hot_focus ? 8 : 4, 48);
       env.dcfg.raa_mmt      = env.dcfg.raa_imt + int'($urandom % (2 * env.dcfg.raa_imt + 1));
       env.dcfg.raa_ref_dec  = sf_param_set::log_uniform(1, env.dcfg.raa_imt);
-      if (hot_focus)
-        env.dcfg.hot_threshold = sf_param_set::log_uniform(4, (env.dcfg.raa_mmt > 8) ? env.dcfg.raa_mmt / 2 : 4);
+
+      // Below RAA.IMT the tracker's forced RFM comes before the RAA one in the single-row bank
+      if (hot_focus) env.dcfg.hot_threshold = sf_param_set::log_uniform(4, env.dcfg.raa_imt / 2);
       else env.dcfg.hot_threshold = sf_param_set::log_uniform(4, 64);
       env.dcfg.window_refs  = sf_param_set::log_uniform(1, 64);
     end else begin
@@ -220,7 +221,7 @@ class test_row_hammer extends sf_param_test_base;
     end
     env.fw.hot_threshold = env.dcfg.hot_threshold;
     env.fw.page_policy   = 1;
-    env.dcfg.window_delay = env.fw.alert_window + 1;
+    env.dcfg.window_delay = env.fw.ca_window;
     if (refresh_alerts) begin
       env.dcfg.ca_alert_delay = 1 + int'($urandom % 12);
       env.dcfg.ca_alert_pulse = 2 + int'($urandom % 11);
@@ -246,6 +247,41 @@ class test_row_hammer extends sf_param_test_base;
         end
       end
     end
+  endfunction
+
+  // Largest count of every hammered row against HOT_ROW.THRESHOLD, from the reference DIMMs
+  function void report_rows();
+    sf_dimm_model dimm;
+    dram_addr_t   addr;
+    bit           group;
+    int           peak;
+    int           bound;
+    int           closest;
+    bit           seen[bit [32:0]];
+    string        rows[2];
+    bound   = 0;
+    closest = 0;
+    rows    = '{"", ""};
+    foreach (hammer_lines[i]) begin
+      env.map.decode(hammer_lines[i], group, addr);
+      addr.col = '0;
+      if (seen.exists({group, 32'(addr)})) continue;
+      seen[{group, 32'(addr)}] = 1;
+      dimm = env.phy[reference_channel()].dimm[group];
+      peak = dimm.row_peak_of(int'(addr.rank), int'(addr.bg), int'(addr.bank), int'(addr.row));
+      if (peak >= env.dcfg.hot_threshold) bound++;
+      if (peak > closest) closest = peak;
+      rows[group] = {rows[group], $sformatf(" r%0d bg%0d b%0d row %0h %0d;", addr.rank, addr.bg, addr.bank, addr.row,
+                                            peak)};
+    end
+    $display("row hammer: largest count per hammered row since its last RFM or window start, HOT_ROW.THRESHOLD %0d",
+             env.dcfg.hot_threshold);
+    $display("  group 0:%s", rows[0]);
+    $display("  group 1:%s", rows[1]);
+    $display("row hammer: %0d of %0d rows reached HOT_ROW.THRESHOLD %0d, closest row at %0d (%0.1f%%)", bound,
+             seen.size(), env.dcfg.hot_threshold, closest, 100.0 * real'(closest) / real'(env.dcfg.hot_threshold));
+    if (hot_focus && bound == 0)
+      sf_tb_report::error("no hammered row reached HOT_ROW.THRESHOLD, so the hot-row check never bound");
   endfunction
 
   task body();
@@ -282,6 +318,7 @@ class test_row_hammer extends sf_param_test_base;
              hammer_lines.size(), hammer_lines.size(), env.now() - start, max_raa, env.dcfg.raa_mmt,
              env.dcfg.raa_imt, max_row, env.dcfg.hot_threshold, rfms, alerts_sent, alerts_on[int'(ROW_REFAB)],
              alerts_on[int'(ROW_REFSB)], alerts_on[int'(ROW_RFMAB)], alerts_on[int'(ROW_RFMSB)], raa_bad, hot_bad);
+    report_rows();
     if (raa_bad != 0) sf_tb_report::error($sformatf("%0d ACTs took a DIMM RAA count past RAA.MMT", raa_bad));
     if (hot_bad != 0)
       sf_tb_report::error($sformatf("%0d ACTs took a row past HOT_ROW.THRESHOLD within a refresh window", hot_bad));
@@ -568,19 +605,43 @@ endclass
 
 // Saturated row-hit traffic at a short REFI; the seed picks POSTPONE_MAX and the refresh mode
 class test_refresh_postpone_limit extends sf_param_test_base;
+  sf_refresh_watch refresh;
+
   function new();
     super.new("test_refresh_postpone_limit");
     watchdog = 900000;
   endfunction
 
   function void configure();
-    int limits[4] = '{1, 4, 8, 15};
+    int limits[4] = '{1, 2, 4, 8};
     env.dcfg.postpone_max = limits[(env.seed - 1) % 4];
     env.dcfg.pullin_max   = 0;
     env.dcfg.same_bank    = env.seed % 2;
     env.tm.tREFI          = 8 * 390;
     env.fw.page_policy    = 0;
   endfunction
+
+  // Reads of one row in every bank group of bank 0, over and over, so every queued request
+  // of the rank is a row hit and a refresh always delays one
+  task hit_stream(bit [39:0] base, int lines);
+    for (int p = 0; p < 4; p++) begin
+      automatic int port = p;
+      feeders++;
+      fork
+        begin
+          int index;
+          index = port;
+          while (!stop_traffic) begin
+            while (env.agent[port].pending() > feed_depth && !stop_traffic) env.wait_cycles(1);
+            if (stop_traffic) break;
+            void'(env.read_line(port, base + 40'(index), 8'(port)));
+            index = (index + 4) % lines;
+          end
+          feeders--;
+        end
+      join_none
+    end
+  endtask
 
   task body();
     bit [39:0] base;
@@ -589,8 +650,23 @@ class test_refresh_postpone_limit extends sf_param_test_base;
     longint    start;
     int        owed;
     int        refs;
+    int        span;
+    real       util[2];
 
     env.fw.boot();
+    refi    = int'(env.tm.to_regs().refi);
+    refresh = new(env.dcfg.postpone_max, refi, env.dcfg.same_bank ? env.dcfg.banks() : 1);
+    refresh.enable_time = env.now();
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (env.sys.rst_n)
+          for (int g = 0; g < 2; g++) refresh.sample(g, env.phy_vif[reference_channel()].row[g], env.now());
+      end
+    join_none
+
+    // Lines 0 to 2047 are row 0 of bank 0 in every bank group of rank 0 with the reset map
     set_backpressure(100, 0);
     lines = 2048;
     base  = 0;
@@ -598,13 +674,11 @@ class test_refresh_postpone_limit extends sf_param_test_base;
     wait_feeders();
     env.drain();
 
-    // Reads stream through the same rows again and again
-    refi  = int'(env.tm.to_regs().refi);
     start = env.now();
-    while (env.now() - start < longint'(env.dcfg.postpone_max + 4) * longint'(refi) * 2) begin
-      for (int p = 0; p < 4; p++) feed(p, 0, base, lines, p, 4);
-      wait_feeders();
-    end
+    span  = (env.dcfg.postpone_max + 6) * refi * 2;
+    hit_stream(base, lines);
+    measure(span, util);
+    stop_feeders();
     env.drain();
 
     owed = 0;
@@ -616,11 +690,16 @@ class test_refresh_postpone_limit extends sf_param_test_base;
         if (c == reference_channel()) refs += env.phy[c].dimm[g].ref_count[0];
       end
     end
-    $display("refresh at the postpone limit, %s refresh, REFI %0d: largest DIMM refresh count %0d against POSTPONE_MAX + 1 = %0d over %0d cycles, %0d REF commands on the reference channel",
-             env.dcfg.same_bank ? "same-bank" : "all-bank", refi, owed, env.dcfg.postpone_max + 1,
-             env.now() - start, refs);
+    $display("refresh at the postpone limit, %s refresh, REFI %0d, POSTPONE_MAX %0d, row-hit reads at %s and %s of the data bus over %0d cycles: %s; largest DIMM refresh count %0d against POSTPONE_MAX + 1 = %0d, %0d REF commands on the reference channel, %0d DIMM violations",
+             env.dcfg.same_bank ? "same-bank" : "all-bank", refi, env.dcfg.postpone_max, percent(util[0]),
+             percent(util[1]), env.now() - start, refresh.summary(), owed, env.dcfg.postpone_max + 1, refs,
+             env.counted_violations());
     if (owed > env.dcfg.postpone_max + 1)
       sf_tb_report::error($sformatf("a DIMM owed %0d refreshes, above POSTPONE_MAX + 1", owed));
+    if (refresh.over_limit != 0)
+      sf_tb_report::error($sformatf("%0d refreshes went out with more than POSTPONE_MAX owed", refresh.over_limit));
+    if (refresh.at_limit[0] == 0 || refresh.at_limit[1] == 0)
+      sf_tb_report::error("saturated row hits never took a group's rank to POSTPONE_MAX, so the limit was not reached");
     if (refs == 0) sf_tb_report::error("no refresh under saturated traffic");
   endtask
 endclass

@@ -12,6 +12,10 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
   int        isolation_leaks;
   bit        join_watch;
 
+  // Refresh owed per rank, counted from CTRL.ENABLE
+  sf_refresh_watch refresh;
+  bit              refresh_watch;
+
   // Last MRR value of every channel, as the MRR registers must hold it
   bit [7:0]  mrr_expected[5];
 
@@ -139,7 +143,14 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
     stop_traffic = 1;
     wait_traffic();
     stop_traffic = 0;
+    settle();
+  endtask
+
+  // B is sent at enqueue, so a drained port may still have writes in its group queue. An entry
+  // older than AGE_CAP wins the pick, so after this wait every accepted write has landed.
+  task settle();
     env.drain(100000);
+    env.wait_cycles(2 * env.fw.age_cap + 4 * env.fw.alert_window + 256);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -149,6 +160,29 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
   task boot();
     env.fw.boot();
     foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
+    watch_refresh();
+  endtask
+
+  // Refreshes on the PHY from CTRL.ENABLE on, for the owed count at the join
+  task watch_refresh();
+    refresh = new(env.dcfg.postpone_max, int'(env.tm.to_regs().refi),
+                  env.dcfg.same_bank ? env.dcfg.banks() : 1);
+    refresh.enable_time = env.now();
+    if (refresh_watch) return;
+    refresh_watch = 1;
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (env.sys.rst_n && refresh != null) begin
+          int ref_chan;
+          ref_chan = -1;
+          for (int c = 4; c >= 0; c--) if (env.in_service[c] && c != chan) ref_chan = c;
+          if (ref_chan >= 0)
+            for (int g = 0; g < 2; g++) refresh.sample(g, env.phy_vif[ref_chan].row[g], env.now());
+        end
+      end
+    join_none
   endtask
 
   // Firmware kill, then the channel's DIMMs are swapped. A stale DIMM starts with what the old
@@ -196,6 +230,15 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
     running    = 1;
     start_time = env.now();
     env.fw.start_rebuild(victim, share);
+
+    // A start is ignored while steps of a stopped rebuild are still in flight, and no register
+    // shows when they have completed, so firmware writes the start again until it is taken
+    env.fw.read(SF_REG_STATUS, status);
+    for (int i = 0; i < 16 && !status[SF_REG_STATUS_REBUILD_BUSY_LSB]; i++) begin
+      env.wait_cycles(256);
+      env.fw.write(SF_REG_CTRL, env.fw.ctrl | sf_firmware::field(1, SF_REG_CTRL_REBUILD_START_LSB));
+      env.fw.read(SF_REG_STATUS, status);
+    end
     sf_tb_report::info($sformatf("rebuild of channel %0d started, SHARE %0d", victim, share));
 
     env.fw.read(SF_REG_STATUS, status);
@@ -232,7 +275,10 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
         join_time            = env.now();
         env.in_service[chan] = 1;
         env.ras.rebuild_join(chan);
-        sf_tb_report::info($sformatf("channel %0d joined %0d cycles after the start", chan, join_time - start_time));
+        sf_tb_report::info($sformatf("channel %0d joined %0d cycles after the start, refresh owed by rank 0 %0d and %0d",
+                                     chan, join_time - start_time,
+                                     refresh != null ? refresh.owed_now(0, 0, env.now()) : 0,
+                                     refresh != null ? refresh.owed_now(1, 0, env.now()) : 0));
         return;
       end
       if (row.op == ROW_ACT || row.op == ROW_REFSB || row.op == ROW_RFMAB || row.op == ROW_RFMSB ||
@@ -328,12 +374,15 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
   endfunction
 
   // A line the watermark has passed holds a whole stripe on every channel in service: parity
-  // holds, and a line the test wrote holds one of its allowed values
-  function bit line_complete(bit [39:0] line, int group, dram_addr_t addr, bit values);
-    sf_axi_txn  candidates[$];
-    bit [639:0] seen[5];
-    bit [639:0] expected[5];
-    bit         all;
+  // holds, and a line the test wrote holds one of its allowed values. With traffic running a
+  // host write may have its B and still wait in the queue, so a live check accepts any value
+  // ever written to the line, as long as every channel holds the same one.
+  function bit line_complete(bit [39:0] line, int group, dram_addr_t addr, bit values, bit live = 0);
+    sf_axi_txn   candidates[$];
+    bit [2047:0] options[$];
+    bit [639:0]  seen[5];
+    bit [639:0]  expected[5];
+    bit          all;
     stored(group, addr, seen);
     if (env.in_service[0] && env.in_service[1] && env.in_service[2] && env.in_service[3] && env.in_service[4] &&
         (seen[0] ^ seen[1] ^ seen[2] ^ seen[3]) != seen[4]) begin
@@ -346,8 +395,10 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
     if (!values || !env.sb.settled(line)) return 1;
     env.sb.final_values(line, candidates);
     if (candidates.size() == 0) return 1;
-    foreach (candidates[i]) begin
-      env.code.stripe_bursts(candidates[i].data, 1'(group), addr, expected);
+    foreach (candidates[i]) options.push_back(candidates[i].data);
+    if (live) foreach (env.sb.lines[line].ever[i]) options.push_back(env.sb.lines[line].ever[i]);
+    foreach (options[i]) begin
+      env.code.stripe_bursts(options[i], 1'(group), addr, expected);
       all = 1;
       for (int c = 0; c < 5; c++) if (env.in_service[c] && seen[c] != expected[c]) all = 0;
       if (all) return 1;
@@ -367,7 +418,7 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
     for (longint i = checked_index[group]; i < last; i++) begin
       dram_addr_t addr;
       addr = walk_addr(i);
-      void'(line_complete(env.map.encode(1'(group), addr), group, addr, check_values));
+      void'(line_complete(env.map.encode(1'(group), addr), group, addr, check_values, 1));
       lines_passed++;
     end
     checked_index[group] = last;
@@ -552,6 +603,7 @@ class test_rebuild_saturated extends sf_rebuild_test_base;
              mismatch, patrol);
     if (steps == 0) sf_tb_report::error("patrol pass started by PATROL_CMD made no step");
     if (mismatch != 0) sf_tb_report::error($sformatf("patrol found %0d parity mismatches after the rebuild", mismatch));
+    env.fw.write(SF_REG_RAS_PATROL, 32'hFFFF);
     stop_background();
     kill_rebuilding("end of test");
   endtask
@@ -702,7 +754,10 @@ class test_rebuild_share extends sf_rebuild_test_base;
       env.kill_channel(victim);
       env.ras.rebuild_end();
       wait_end(20000, $sformatf("SHARE %0d", shares[s]));
-      env.wait_cycles(200);
+
+      // The next start is ignored until every step of this rebuild has completed, and under
+      // saturated traffic a step can wait up to AGE_CAP in the queues
+      env.wait_cycles(2 * env.fw.age_cap + 4 * env.fw.alert_window);
       check_end(0, int'(CH_KILLED), 1);
       replace_dimms(victim, 0);
     end
@@ -809,7 +864,7 @@ class test_rebuild_host_wins extends sf_rebuild_test_base;
     wait_walk(span, 100000, "host wins");
     racing = 0;
     while (race_line.size() != 0) env.wait_cycles(1);
-    env.drain();
+    settle();
     $display("host writes racing walk steps: %0d in all, %0d within 16 cycles of the walk read, %0d later",
              races, early, late);
     if (early < 8) sf_tb_report::error($sformatf("only %0d host writes landed right after a walk read", early));
@@ -883,7 +938,7 @@ class test_rebuild_alert_write extends sf_rebuild_test_base;
     end
     wait_walk(span, 100000, "alert on walk writes");
     wait_traffic();
-    env.drain();
+    settle();
     $display("write-CRC errors on walk writes: %0d aimed, %0d landed, %0d of them on the rebuilt channel", aimed,
              landed, on_victim);
     if (landed < 4) sf_tb_report::error($sformatf("only %0d write-CRC errors landed on walk writes", landed));
@@ -945,6 +1000,7 @@ class test_rebuild_second_kill extends sf_rebuild_test_base;
       foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
       env.kill_channel(victim);
       env.fw.enable();
+      watch_refresh();
     end
     last_victim = victim;
     fill_walk_region(span);
@@ -973,11 +1029,8 @@ class test_rebuild_second_kill extends sf_rebuild_test_base;
     sf_tb_report::info($sformatf("channel %0d fails by %s with the walk at %0d and %0d", second, how,
                                  walk_index(walk[0]), walk_index(walk[1])));
     if (garbage) begin
-      foreach (pool[i]) begin
-        longint index;
-        index = line_index(pool[i], group);
-        if (index >= walk_index(at_fault[group])) env.sb.allow_loss(pool[i], env.now());
-      end
+      for (int g = 0; g < 2; g++)
+        for (longint i = walk_index(at_fault[g]); i < span; i++) env.sb.allow_loss(walk_line(g, i), env.now());
       env.dead_channel(second, 1);
     end else begin
       env.ras.killed[second] = 1;
@@ -1071,85 +1124,63 @@ class test_rebuild_second_kill extends sf_rebuild_test_base;
   endtask
 endclass
 
-// Refresh postponed to its limit while the walk at SHARE 64 and host traffic fill the bus. The
-// owed count is rebuilt from the REFs on the PHY, counted from CTRL.ENABLE.
+// Refresh postponed to its limit while the walk at SHARE 64 and row-hit host traffic fill the
+// bus. The owed count is rebuilt from the REFs on the PHY, counted from CTRL.ENABLE.
 class test_rebuild_refresh_limit extends sf_rebuild_test_base;
-  longint enable_time;
-  int     sent[2];
-  int     refsb[2];
-  int     owed_max[2];
-  int     owed_over;
-  bit     counting;
-
   function new();
     super.new("test_rebuild_refresh_limit");
     watchdog = 600000;
   endfunction
 
   function void configure();
-    env.dcfg.postpone_max = 2 + int'($urandom % 3);
+    env.dcfg.postpone_max = 1 + int'($urandom % 3);
+    env.dcfg.pullin_max   = 0;
     env.dcfg.same_bank    = env.seed % 2;
-  endfunction
-
-  local function void count_refresh();
-    int     ref_chan;
-    longint refi;
-    longint elapsed;
-    int     owed;
-    ref_chan = reference_channel(-1);
-    refi     = longint'(env.tm.to_regs().refi);
-    elapsed  = env.now() - enable_time;
-    for (int g = 0; g < 2; g++) begin
-      phy_row_t row;
-      row = env.phy_vif[ref_chan].row[g];
-      if (row.op == ROW_REFAB) sent[g]++;
-      if (row.op == ROW_REFSB && ++refsb[g] == (1 << bank_bits())) begin
-        refsb[g] = 0;
-        sent[g]++;
-      end
-
-      // Skip the cycles next to an interval boundary, where the APB write's timing blurs the count
-      if (elapsed % refi < 8 || elapsed % refi > refi - 8) continue;
-      owed = int'(elapsed / refi) - sent[g];
-      if (owed > owed_max[g]) owed_max[g] = owed;
-      if (owed > env.dcfg.postpone_max + (env.dcfg.same_bank ? 1 : 0)) owed_over++;
-    end
+    env.tm.tREFI          = 8 * 390;
+    env.fw.page_policy    = 0;
   endfunction
 
   task body();
-    int victim;
+    int     victim;
+    int     refi;
+    int     owed;
+    longint start;
 
-    env.fw.boot();
-    enable_time = env.now();
-    foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
-    counting = 1;
-    fork
-      forever begin
-        @(posedge env.sys.clk);
-        #1;
-        if (counting && env.sys.rst_n) count_refresh();
-      end
-    join_none
-    make_pool(256);
+    boot();
+    refi = int'(env.tm.to_regs().refi);
+
+    // Row 0 of bank 0 in every bank group, which the walk also starts in, so host requests hit
+    pool.delete();
+    for (int i = 0; i < 2048; i++) pool.push_back(40'(i));
     prefill();
     victim = int'($urandom % 5);
     kill_channel(victim);
     replace_dimms(victim, 0);
     check_values = 0;
-    saturate(40);
+    set_backpressure(100, 0);
+    depth     = 120;
+    id_count  = 16;
+    write_pct = 20;
+    traffic_background(100000000);
     begin_rebuild(victim, 64);
     wait_join();
     env.stats_clear();
-    env.wait_cycles(16 * int'(env.tm.to_regs().refi));
-    $display("refresh under a SHARE 64 rebuild (%s refresh, POSTPONE_MAX %0d): %0d and %0d refreshes, most owed %0d and %0d, data-bus use %0.1f%% and %0.1f%%, walk at %0d and %0d",
-             env.dcfg.same_bank ? "same-bank" : "all-bank", env.dcfg.postpone_max, sent[0], sent[1], owed_max[0],
-             owed_max[1], 100.0 * env.utilization(0), 100.0 * env.utilization(1), walk_index(walk[0]),
-             walk_index(walk[1]));
-    if (owed_max[0] < env.dcfg.postpone_max - 1 || owed_max[1] < env.dcfg.postpone_max - 1)
-      sf_tb_report::error("refresh was never postponed near its limit, so the corner was not reached");
-    if (owed_over != 0)
-      sf_tb_report::error($sformatf("%0d samples with more refreshes owed than POSTPONE_MAX", owed_over));
-    counting = 0;
+    start = env.now();
+    env.wait_cycles((env.dcfg.postpone_max + 6) * refi * 2);
+    owed = 0;
+    for (int c = 0; c < 5; c++)
+      for (int g = 0; g < 2; g++)
+        if (env.in_service[c] && env.phy[c].dimm[g].max_ref_owed > owed) owed = env.phy[c].dimm[g].max_ref_owed;
+    $display("refresh under a SHARE 64 rebuild (%s refresh, POSTPONE_MAX %0d, REFI %0d) over %0d cycles: %s; largest DIMM refresh count %0d against POSTPONE_MAX + 1 = %0d; data-bus use %0.1f%% and %0.1f%%, walk at %0d and %0d",
+             env.dcfg.same_bank ? "same-bank" : "all-bank", env.dcfg.postpone_max, refi, env.now() - start,
+             refresh.summary(), owed, env.dcfg.postpone_max + 1, 100.0 * env.utilization(0),
+             100.0 * env.utilization(1), walk_index(walk[0]), walk_index(walk[1]));
+    if (refresh.at_limit[0] == 0 || refresh.at_limit[1] == 0)
+      sf_tb_report::error("refresh never reached POSTPONE_MAX in a group during the rebuild, so the corner was not reached");
+    if (refresh.over_limit != 0)
+      sf_tb_report::error($sformatf("%0d refreshes went out with more than POSTPONE_MAX owed", refresh.over_limit));
+    if (owed > env.dcfg.postpone_max + 1)
+      sf_tb_report::error($sformatf("a DIMM owed %0d refreshes, above POSTPONE_MAX + 1", owed));
     quiet();
     stop_background();
     kill_rebuilding("refresh limit");
@@ -1282,38 +1313,49 @@ class test_rebuild_page_policy extends sf_rebuild_test_base;
     env.fw.page_policy = 1;
   endfunction
 
+  static function string policy_name(int policy);
+    case (policy)
+      0: return "open";
+      1: return "closed";
+      default: return "adaptive";
+    endcase
+  endfunction
+
+  // A string taken from a local array and passed to a task that waits crashed the simulator
+  // (a bad free in the coroutine frame), so each phase builds its name in a plain variable.
   task body();
     int    victim;
-    string names[3] = '{"open", "closed", "adaptive"};
-    int    policies[2] = '{1, 2};
+    int    policy;
+    string label;
 
     boot();
     make_pool(256);
     prefill();
     victim = int'($urandom % 5);
-    foreach (policies[p]) begin
-      if (p != 0) begin
+    for (policy = 1; policy <= 2; policy++) begin
+      label = policy_name(policy);
+      if (policy != 1) begin
         env.fw.wait_idle();
         env.fw.write(SF_REG_SCHED_CTRL, sf_firmware::field(env.fw.age_cap, SF_REG_SCHED_CTRL_AGE_CAP_LSB) |
-                                        sf_firmware::field(policies[p], SF_REG_SCHED_CTRL_PAGE_POLICY_LSB));
+                                        sf_firmware::field(policy, SF_REG_SCHED_CTRL_PAGE_POLICY_LSB));
       end
       kill_channel(victim);
-      replace_dimms(victim, p == 0);
+      replace_dimms(victim, policy == 1);
       check_values = 0;
       env.ap_clear();
       saturate(40);
       begin_rebuild(victim, 48);
       wait_join();
-      wait_walk(1536, 100000, names[policies[p]]);
+      wait_walk(1536, 100000, label);
       quiet();
       stop_background();
       $display("%s page rebuild of channel %0d: walk at %0d and %0d, %0d of %0d column commands with auto-precharge, %0d bank-state mismatches, %0d DIMM violations",
-               names[policies[p]], victim, walk_index(walk[0]), walk_index(walk[1]), env.col_ap, env.col_cas,
+               label, victim, walk_index(walk[0]), walk_index(walk[1]), env.col_ap, env.col_cas,
                env.bank_check.mismatches, env.counted_violations());
-      if (policies[p] == 1 && env.col_ap != env.col_cas)
+      if (policy == 1 && env.col_ap != env.col_cas)
         sf_tb_report::error("column command without auto-precharge under the closed page policy");
-      check_pool_stored(names[policies[p]]);
-      kill_rebuilding(names[policies[p]]);
+      check_pool_stored(label);
+      kill_rebuilding(label);
     end
     report_walk("page policy");
   endtask
@@ -1375,7 +1417,10 @@ class test_rebuild_reset_mid extends sf_rebuild_test_base;
     traffic(60);
     wait_walk(span / 4, 100000, "walk before the pause");
     env.drain();
-    pause(200);
+
+    // Walk steps in flight at the clear still complete and move the watermark, so we wait
+    // for them before taking the position
+    pause(2 * env.fw.age_cap + 200);
     env.fw.read_walk(pos);
     env.wait_cycles(1500);
     env.fw.read_walk(later);
@@ -1416,12 +1461,13 @@ class test_rebuild_reset_mid extends sf_rebuild_test_base;
     foreach (mrr_expected[c]) mrr_expected[c] = env.fw.mr_data[env.fw.mrr_index];
     env.kill_channel(victim);
     env.fw.enable();
+    watch_refresh();
     prefill();
     begin_rebuild(victim, 48);
     wait_join();
     traffic(60);
     wait_walk(span, 100000, "rebuild after reset");
-    env.drain();
+    settle();
     check_pool_stored("rebuild after reset");
     write_pct = 0;
     read_back("rebuild after reset");

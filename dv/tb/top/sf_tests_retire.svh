@@ -65,6 +65,20 @@ virtual class sf_retire_test_base extends sf_alert_test_base;
   longint         rd_seen[bit [14:0]][$];
   longint         wr_seen[bit [14:0]][$];
   int             power_ops[5][16];
+  int             sr_entries[2];
+
+  // Quiet windows around power-state commands: commands and alerts of recent cycles, the
+  // power-state commands still inside their window, and what the check found
+  bit             power_check;
+  bit             busy_history[64];
+  bit             alert_history[64];
+  bit             alert_level[5];
+  longint         alert_rise[5];
+  longint         last_full_power = -1;
+  longint         power_cycles[$];
+  int             power_sends;
+  int             power_resends;
+  int             power_violations;
 
   function new(string name);
     super.new(name);
@@ -118,6 +132,7 @@ virtual class sf_retire_test_base extends sf_alert_test_base;
         else wr_seen[slot_key(g[0], addr)].push_back(env.now());
       end
     end
+    for (int g = 0; g < 2; g++) if (env.phy_vif[ref_chan].row[g].op == ROW_SRE) sr_entries[g]++;
     for (int c = 0; c < 5; c++) begin
       for (int g = 0; g < 2; g++) begin
         row = env.phy_vif[c].row[g];
@@ -131,6 +146,72 @@ virtual class sf_retire_test_base extends sf_alert_test_base;
         aims[c][g]           = null;
       end
     end
+    if (power_check) power_window_sample();
+  endfunction
+
+  local function void power_violation(string what);
+    power_violations++;
+    if (power_violations <= 8) sf_tb_report::error({"power-state quiet window: ", what});
+  endfunction
+
+  // A power-state command needs alert_window quiet cycles before it on every channel of both
+  // groups, and nothing else may follow within alert_window. A send to only some channels in
+  // service is a resend and goes only to channels that raised an alert since the last full send.
+  local function void power_window_sample();
+    longint   now;
+    int       window;
+    bit       other;
+    bit       alert;
+    bit [4:0] power_chans;
+    bit [4:0] service;
+    now         = env.now();
+    window      = env.fw.alert_window;
+    other       = 0;
+    alert       = 0;
+    power_chans = '0;
+    for (int c = 0; c < 5; c++) begin
+      service[c] = env.in_service[c];
+      if (!service[c]) continue;
+      if (env.phy_vif[c].alert === 1'b1) begin
+        alert = 1;
+        if (!alert_level[c]) alert_rise[c] = now;
+      end
+      alert_level[c] = (env.phy_vif[c].alert === 1'b1);
+      for (int g = 0; g < 2; g++) begin
+        if (env.phy_vif[c].row[g].op inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}) power_chans[c] = 1;
+        else if (env.phy_vif[c].row[g].op != ROW_NOP || env.phy_vif[c].col[g].op != COL_NOP) other = 1;
+      end
+    end
+
+    while (power_cycles.size() != 0 && power_cycles[0] < now - window) void'(power_cycles.pop_front());
+    if (other && power_cycles.size() != 0)
+      power_violation($sformatf("a command in cycle %0d, %0d cycles after the power-state command of cycle %0d", now,
+                                now - power_cycles[$], power_cycles[$]));
+
+    if (power_chans != '0) begin
+      if (other) power_violation($sformatf("another command in the cycle of a power-state command, %0d", now));
+      if (power_chans == service) begin
+        power_sends++;
+        for (int k = 1; k <= window; k++) begin
+          if (busy_history[(now - k) % 64])
+            power_violation($sformatf("a command in cycle %0d, %0d cycles before the power-state command of cycle %0d",
+                                      now - k, k, now));
+          if (alert_history[(now - k) % 64])
+            power_violation($sformatf("an alert in cycle %0d, %0d cycles before the power-state command of cycle %0d",
+                                      now - k, k, now));
+        end
+        last_full_power = now;
+      end else begin
+        power_resends++;
+        for (int c = 0; c < 5; c++)
+          if (power_chans[c] && alert_rise[c] < last_full_power)
+            power_violation($sformatf("channel %0d got a power-state resend in cycle %0d without an alert since cycle %0d",
+                                      c, now, last_full_power));
+      end
+      power_cycles.push_back(now);
+    end
+    busy_history[now % 64]  = other;
+    alert_history[now % 64] = alert;
   endfunction
 
   task start_observer();
@@ -287,70 +368,124 @@ endclass
 class test_rw1_older_read extends sf_retire_test_base;
   localparam int Attempts = 16;
 
+  // Error waiting for the first WR of its line to pass
+  sf_retire_aim pending_aim;
+  int           pending_chan;
+  bit           pending_group;
+  dram_addr_t   pending_addr;
+  int           pending_count;
+
   function new();
     super.new("test_rw1_older_read");
     watchdog = 600000;
   endfunction
 
-  // Small drain watermarks, so a burst of writes takes the group over while the read waits,
-  // and the latest write-CRC alert
+  // A drain of two writes, and the write-CRC alert as late as the longest window allows, so the
+  // older read issues before the alert of the write ahead of it rises
   function void configure();
-    env.fw.wm_high   = 6;
-    env.fw.wm_low    = 1;
-    env.fw.min_batch = 4;
+    env.fw.wm_high           = 2;
+    env.fw.wm_low            = 1;
+    env.fw.min_batch         = 2;
+    env.fw.page_policy       = 0;
+    env.dcfg.wrdata_lat      = 19;
+    env.fw.alert_window      = 32;
     for (int c = 0; c < 5; c++) env.dcfg.rd_lat[c] = 8 + int'($urandom % 9);
-    random_alert_timing();
-    env.dcfg.crc_alert_delay = env.fw.alert_window - env.dcfg.wrdata_lat - 1;
-    if (env.dcfg.crc_alert_delay > 12) env.dcfg.crc_alert_delay = 12;
+    env.dcfg.ca_alert_delay  = 1 + int'($urandom % 12);
+    env.dcfg.ca_alert_pulse  = 2 + int'($urandom % 11);
+    env.dcfg.crc_alert_delay = 12;
+    env.dcfg.crc_alert_pulse = 1 + int'($urandom % 12);
   endfunction
 
-  // One attempt: fillers, the read of the line, then the write of the line with its CRC failing
+  task arm_second_write();
+    sf_retire_aim aim;
+    longint       start;
+    aim   = pending_aim;
+    start = env.now();
+    while (pending_aim == aim && writes_seen(pending_group, pending_addr) == pending_count &&
+           env.now() - start < 4000)
+      env.wait_cycles(1);
+    if (pending_aim == aim && writes_seen(pending_group, pending_addr) != pending_count)
+      aims[pending_chan][pending_group] = aim;
+  endtask
+
+  // WR cycles of a line on the reference channel seen so far
+  function int writes_seen(bit group, dram_addr_t addr);
+    bit [14:0] key;
+    key = slot_key(group, addr);
+    return wr_seen.exists(key) ? wr_seen[key].size() : 0;
+  endfunction
+
+  task wait_self_refresh(bit group, int previous, string what);
+    longint start;
+    start = env.now();
+    while (sr_entries[group] == previous && env.now() - start < 4000) env.wait_cycles(1);
+    if (sr_entries[group] == previous) sf_tb_report::fail($sformatf("%s: no SRE in group %0d within 4000 cycles", what, group));
+  endtask
+
+  // One attempt. The rank sits in self-refresh while a write w0 of the line, the read and then
+  // the younger write w of the line are queued. After SRX the read waits for w0 like w does, and
+  // tWTR_L after w0 is longer than tCCD_L_WR, so w issues first and the read follows inside w's
+  // alert window. The write-CRC error is aimed at w.
   task attempt(int index, int dead, output bit reached, output bit new_data);
-    sf_axi_txn    fillers[$];
+    sf_axi_txn    first;
     sf_axi_txn    read;
     sf_axi_txn    write;
     sf_retire_aim aim;
     dram_addr_t   addr;
-    dram_addr_t   other;
     bit [39:0]    line;
     bit [2047:0]  old_data;
     bit [2047:0]  new_value;
     bit           group;
-    bit           hit;
     int           chan;
-    int           fill;
+    int           previous;
     longint       t_wr;
     longint       t_rd;
+    longint       start;
 
-    group = index[0];
-    line  = line_in(group, -1, addr);
-    old_data = stamped_data(line);
-    write = env.write_line(0, line, 8'h10, old_data);
-    env.wait_done(write, 20000);
-    env.fw.wait_idle();
-
-    do chan = int'($urandom % 5); while (chan == dead);
-    aim = sf_retire_aim::line(sf_retire_aim::WriteCrc, COL_WR, addr);
-    aims[chan][group] = aim;
-
-    fill = 6 + index % 7;
-    for (int i = 0; i < fill; i++)
-      fillers.push_back(env.write_line(1 + i % 3, line_in(group, int'(addr.bg), other), 8'(i), env.random_line_data()));
-    env.wait_cycles(index % 5);
-    read = env.read_line(0, line, 8'h20);
-    env.wait_cycles(1 + index % 3);
+    group     = index[0];
+    line      = line_in(group, -1, addr);
+    old_data  = stamped_data(line);
     new_value = stamped_data(line);
-    write = env.write_line(3, line, 8'h21, new_value);
-    env.drain(50000);
+    do chan = int'($urandom % 5); while (chan == dead);
+
+    // Rank in self-refresh, then the three requests in order
+    previous = sr_entries[group];
+    env.fw.write(SF_REG_SCHED_SR, 1 << addr.rank);
+    wait_self_refresh(group, previous, $sformatf("attempt %0d", index));
+    env.wait_cycles(env.fw.alert_window + 4);
+    first = env.write_line(0, line, 8'h10, old_data);
+    start = env.now();
+    while (first.b_time < 0 && env.now() - start < 2000) env.wait_cycles(1);
+    read = env.read_line(1, line, 8'h20);
+    while (read.accept_time < 0 && env.now() - start < 2000) env.wait_cycles(1);
+    env.wait_cycles(8 + index % 4);
+    write = env.write_line(2, line, 8'h21, new_value);
+    while (write.b_time < 0 && env.now() - start < 2000) env.wait_cycles(1);
+
+    // The error goes to the second WR of the line, armed once the first has been seen
+    aim           = sf_retire_aim::line(sf_retire_aim::WriteCrc, COL_WR, addr);
+    pending_aim   = aim;
+    pending_chan  = chan;
+    pending_group = group;
+    pending_addr  = addr;
+    pending_count = writes_seen(group, addr);
+    fork
+      arm_second_write();
+    join_none
+    env.fw.write(SF_REG_SCHED_SR, 0);
+    env.drain(20000);
     env.wait_cycles(env.fw.alert_window + 8);
+    pending_aim = null;
     if (aims[chan][group] == aim) aims[chan][group] = null;
 
-    t_wr    = seen_after(1, group, addr, read.accept_time);
-    t_rd    = seen_after(0, group, addr, read.accept_time);
-    reached = aim.hit && t_wr >= 0 && t_rd > t_wr && t_rd - t_wr < env.fw.alert_window && read.accept_time < write.b_time;
+    t_wr     = seen_after(1, group, addr, first.b_time);
+    t_wr     = (t_wr >= 0) ? seen_after(1, group, addr, t_wr + 1) : -1;
+    t_rd     = seen_after(0, group, addr, first.b_time);
+    reached  = aim.hit && t_wr >= 0 && t_rd > t_wr && t_rd - t_wr < env.fw.alert_window &&
+               read.accept_time < write.b_time;
     new_data = (read.rline == new_value);
-    sf_tb_report::info($sformatf("attempt %0d: %0d fillers, CRC on channel %0d %s, WR in %0d, RD in %0d, read %s with %s data",
-                                 index, fill, chan, aim.hit ? "hit" : "missed", t_wr, t_rd,
+    sf_tb_report::info($sformatf("attempt %0d: CRC on channel %0d %s, second WR in %0d, RD in %0d, read %s with %s data",
+                                 index, chan, aim.hit ? "hit" : "missed", t_wr, t_rd,
                                  read.resp == 2'b00 ? "OKAY" : "SLVERR",
                                  read.rline == new_value ? "new" : read.rline == old_data ? "old" : "other"));
     if (read.resp != 2'b00)
@@ -366,6 +501,7 @@ class test_rw1_older_read extends sf_retire_test_base;
     bit  got_new;
     int  dead;
 
+    sf_tb_report::info(alert_timing());
     env.fw.boot();
     attach_replay();
     start_observer();
@@ -388,10 +524,10 @@ class test_rw1_older_read extends sf_retire_test_base;
       end
     end
 
-    $display("RW-1: older read issued after its line's failing write in %0d of %0d attempts healthy and %0d of %0d with a killed channel",
-             reached[0], Attempts, reached[1], Attempts);
-    if (reached[0] == 0 || reached[1] == 0)
-      sf_tb_report::error("the older read never issued after the failing write of its line, so the case was not reached");
+    $display("RW-1: older read issued inside the alert window of its line's failing write in %0d of %0d attempts healthy (%0d read the new line) and %0d of %0d with a killed channel (%0d new)",
+             reached[0], Attempts, fresh[0], reached[1], Attempts, fresh[1]);
+    if (reached[0] < Attempts / 2 || reached[1] < Attempts / 2)
+      sf_tb_report::error("the older read issued after the failing write of its line in fewer than half the attempts");
     check_replay();
   endtask
 endclass
@@ -694,6 +830,8 @@ class test_dr7_power_alerts extends sf_retire_test_base;
     sf_tb_report::info(alert_timing());
     env.fw.boot();
     attach_replay();
+    foreach (alert_rise[c]) alert_rise[c] = -1;
+    power_check = 1;
     start_observer();
     make_pool(64);
     prefill();
@@ -750,8 +888,11 @@ class test_dr7_power_alerts extends sf_retire_test_base;
              hits[ROW_PDE], hits[ROW_PDX], hits[ROW_SRE], hits[ROW_SRX], power_ops[0][ROW_PDE], power_ops[1][ROW_PDE],
              power_ops[2][ROW_PDE], power_ops[3][ROW_PDE], power_ops[4][ROW_PDE], power_ops[0][ROW_SRE],
              power_ops[1][ROW_SRE], power_ops[2][ROW_SRE], power_ops[3][ROW_SRE], power_ops[4][ROW_SRE]);
+    $display("DR-7: %0d power-state commands sent to every channel in service and %0d resends checked for their quiet windows, %0d violations",
+             power_sends, power_resends, power_violations);
     if (hits[ROW_PDE] == 0 || hits[ROW_PDX] == 0 || hits[ROW_SRE] == 0 || hits[ROW_SRX] == 0)
       sf_tb_report::error("not every power-state command took a CA-parity error");
+    if (power_resends == 0) sf_tb_report::error("no power-state command was resent after its alert");
     check_chan_states(5'b00000);
     write_pct = 0;
     read_back("after power-state alerts");
@@ -883,6 +1024,9 @@ class test_player_rewind extends sf_retire_test_base;
       for (int c = 0; c < 4; c++)
         if (data[8 * c +: 8] != env.fw.mr_data[env.fw.mrr_index])
           sf_tb_report::error($sformatf("MRR result of group %0d channel %0d is %02h", g, c, data[8 * c +: 8]));
+      env.fw.read(g ? SF_REG_MRR_G1_HI : SF_REG_MRR_G0_HI, data);
+      if (data[7:0] != env.fw.mr_data[env.fw.mrr_index])
+        sf_tb_report::error($sformatf("MRR result of group %0d channel 4 is %02h", g, data[7:0]));
     end
     env.fw.enable();
 
@@ -930,6 +1074,8 @@ class test_alert_random extends sf_retire_test_base;
     env.fw.ctrl = 0;
     env.fw.program_core();
     attach_replay();
+    foreach (alert_rise[c]) alert_rise[c] = -1;
+    power_check = 1;
     start_observer();
 
     // Boot list with a CA-parity error on one of its MRWs
@@ -989,6 +1135,8 @@ class test_alert_random extends sf_retire_test_base;
     $display("alert random: hits on MRW %0d, RD %0d, WR %0d, write CRC %0d, REF %0d, RFM %0d, ACT %0d, PRE %0d; %0d aims missed; %0d CA-parity and %0d write-CRC alerts",
              list_hits, kinds[0], kinds[1], kinds[2] + kinds[7], kinds[3], kinds[4], kinds[5],
              kinds[6], missed, alert_count(0), alert_count(1));
+    $display("alert random: %0d power-state commands sent to every channel in service and %0d resends checked for their quiet windows, %0d violations",
+             power_sends, power_resends, power_violations);
     if (kinds[3] == 0) sf_tb_report::error("no CA-parity error landed on a refresh");
     if (alert_count(0) == 0 || alert_count(1) == 0) sf_tb_report::error("not every alert kind was raised");
     check_chan_states(5'b00000);
