@@ -86,6 +86,7 @@ module tb_sched;
     .timing_cfg_i        (tim),
     .refresh_cfg_i       (rcfg),
     .row_issue_i         (row_cmd),
+    .join_issue_i        (1'b0),
     .row_retire_i        (row_retire),
     .row_requeue_i       (row_requeue),
     .rank_self_refresh_i (rank_sr),
@@ -158,6 +159,7 @@ module tb_sched;
     .join_i              (1'b0),
     .join_refresh_i      (1'b0),
     .join_refresh_done_o (),
+    .join_refresh_issue_o(),
     .idle_o              (idle)
   );
 
