@@ -165,22 +165,34 @@ Latency
 An unloaded read (no other traffic) is budgeted at about 28 cycles from the
 AR handshake to the first R beat. A killed channel is not waited for and the
 decode has the same depth in every mode, so read latency with a killed
-channel must be at most 2 cycles above the healthy figure. The path is made up as follows, with t the cycle in
-which the RD reaches the PHY.
+channel must be at most 2 cycles above the healthy figure.
 
-============================================= =========================================
-Step                                          Cycles
-============================================= =========================================
-AR handshake to the request at the scheduler  4
-scheduler and DRAM (pick, ACT, tRCD, RD)      depends on bank state and timing
-RD at t to the stripe leaving alignment       see read alignment
-stripe to the line in the return buffer       6 (three decoder and three RAIM stages)
-line in the return buffer to first R beat     4
-============================================= =========================================
+The path of an unloaded read is made up as follows, with t the cycle in which
+the RD reaches the PHY and r as in read alignment. The example column is the
+case of the latency test: ``rd_lat`` 10 on every channel, the reset
+``CA_WINDOW`` (12) and ``TIMING_RCD`` 6.
+
+=============================================== ============================ =======
+Step                                            Cycles                       Example
+=============================================== ============================ =======
+AR handshake to the request at the scheduler    2                            2
+request to the RD on the PHY, row hit           5                            5
+request to the RD on the PHY, closed bank       3 + ``TIMING_RCD``           9
+RD at t to the stripe leaving alignment         ``max(r, rd_lat[c]) + 1``    13
+stripe to the line in the return buffer         6 (three decoder and three   6
+                                                RAIM stages)
+line in the return buffer to the first R beat   2                            2
+=============================================== ============================ =======
+
+In the example a read takes 28 cycles from AR to the first R beat on a row
+hit and 32 to a closed bank, and the first R beat follows the RD by 21
+cycles. Under the adaptive page policy an unloaded read always finds its bank
+closed, because no other request hits the row. The scheduler rows assume a
+bank whose timers have run out and no other read queued for it.
 
 The other host latencies, as minimums with no arbitration loss and no
-backpressure, are 6 cycles from AR handshake to the first beat of an error
-read, 3 cycles from AW handshake to ``wready`` when W is waiting, 1 cycle from
+backpressure, are 4 cycles from AR handshake to the first beat of an error
+read, 2 cycles from AW handshake to ``wready`` when W is waiting, 1 cycle from
 the last W beat to the enqueue request and 1 cycle from the enqueue to
 ``bvalid``.
 
@@ -234,8 +246,17 @@ Data layout
 Bit ``40*b + i`` of a burst is lane i of beat b (b = 0 to 15). Device d (0 to
 9) drives lanes ``4d+3 .. 4d``. Devices 0 to 7 carry data and 8 and 9 the check
 symbols. Codeword w (0 to 7) uses beats 2w and 2w+1. Symbol d of codeword w is
-device d's eight bits over those beats. Symbol bit j is lane ``4d+j`` of beat
-2w for j < 4 and lane ``4d+j-4`` of beat 2w+1 for j >= 4.
+device d's eight bits over those beats, rotated left by w bits on its way to
+the pins. Symbol bit j goes to pin bit ``p = (j + w) mod 8`` of the device,
+and pin bit p is lane ``4d+p`` of beat 2w for p < 4 and lane ``4d+p-4`` of
+beat 2w+1 for p >= 4. Codeword 0 is not rotated.
+
+The rotation makes a fault with a fixed pin pattern a different symbol error
+in each codeword. Without it, two failed devices that flip the same pins in
+every beat pair give all eight codewords the same syndrome, so a pair that
+miscorrects to one device does so in all eight and the channel is not
+suspect. Because the rotation is a fixed bit permutation, the same on every
+channel, the parity channel still holds the XOR of the four data bursts.
 
 Line byte ``64k + 8w + d`` (k = 0 to 3, w = 0 to 7, d = 0 to 7) is symbol d of
 codeword w on data channel k, with byte bit j equal to symbol bit j. AXI beat 0
@@ -243,8 +264,12 @@ carries line bytes 0 to 127 (channels 0 and 1), beat 1 bytes 128 to 255. The
 parity channel's data symbols are the XOR of the four data channels' symbols.
 
 For example, line byte 75 (k = 1, w = 1, d = 3) is symbol 3 of codeword 1 on
-channel 1. Its bits 3:0 are lanes 15:12 of beat 2 and its bits 7:4 are lanes
-15:12 of beat 3.
+channel 1, rotated by one bit. Its bits 2:0 are lanes 15:13 of beat 2, its
+bits 6:3 are lanes 15:12 of beat 3 and its bit 7 is lane 12 of beat 2. Line
+byte 4 (k = 0, w = 0, d = 4) is not rotated, so its bits 3:0 are lanes 19:16
+of beat 0 and its bits 7:4 lanes 19:16 of beat 1. A device that flips lane 0
+of both beats (pin bits 0 and 4) gives symbol error 0x11 in codeword 0, 0x88
+in codeword 1 and 0x44 in codeword 2.
 
 Code
 ----
@@ -372,16 +397,16 @@ read whose RD reaches the PHY in cycle t and retires in cycle t + r (r is
 ``ca_window`` unless the read was held, see alert retry), the stripe leaves
 alignment in cycle
 
-``t + max(r, rd_lat[c]) + 2``, with c over the expected channels, or
-``t + max(r, rd_lat_max) + 2`` when a channel is missing.
+``t + max(r, rd_lat[c]) + 1``, with c over the expected channels, or
+``t + max(r, rd_lat_max) + 1`` when a channel is missing.
 
-The two extra cycles are the write and read of the per-channel burst buffer.
-Stripes leave in issue order, one per cycle at most. With the reset values
-(``CA_WINDOW`` 12, ``RD_LAT_MAX`` 24) and ``rd_lat`` of 10 on every channel,
-a read issued in cycle 100 leaves alignment in cycle 114. Holding data until
-retirement keeps data of a read that a retry will discard from ever reaching
-a host or the RAS unit. Read data that arrives with no expected read is
-dropped and reported as an orphan.
+The extra cycle is the retirement reaching the aligner, or the last burst
+being filed. Stripes leave in issue order, one per cycle at most. With the
+reset values (``CA_WINDOW`` 12, ``RD_LAT_MAX`` 24) and ``rd_lat`` of 10 on
+every channel, a read issued in cycle 100 leaves alignment in cycle 113.
+Holding data until retirement keeps data of a read that a retry will discard
+from ever reaching a host or the RAS unit. Read data that arrives with no
+expected read is dropped and reported as an orphan.
 
 Address map
 ===========
@@ -584,7 +609,7 @@ Let ``owed`` be the refreshes due minus those sent, per rank. It lies between
 ``-PULLIN_MAX`` and ``POSTPONE_MAX``.
 
 * With ``owed > 0`` the refresh is sent when the rank's banks can be closed
-  without delaying queued requests, and in any case before ``owed`` reaches
+  without delaying queued requests, and in any case before ``owed`` exceeds
   ``POSTPONE_MAX``.
 * At ``owed = POSTPONE_MAX`` the rank is urgent. No new ACT goes to it, its
   open banks are closed and the refresh is sent ahead of all traffic.
@@ -598,7 +623,9 @@ first refresh minus refreshes received. That count must never exceed
 than ``(POSTPONE_MAX + 1) x tREFI`` without its refresh, and each pulled-in
 refresh can stretch that gap by one tREFI. Time in self-refresh does not
 count, and the count restarts at each SRX. A REFab sent for a rebuild join
-counts as one refresh.
+counts as one refresh, and when it issues an ``owed`` below zero is raised to
+zero, because the rebuilt DIMM received none of the refreshes pulled in
+before it.
 
 Each bank has a rolling activation (RAA) counter. An ACT adds one at issue. A
 REF covering the bank subtracts ``RAA_DEC`` and an RFM covering it subtracts
@@ -626,7 +653,9 @@ count of their row.
   ahead of traffic, and no ACT goes to that bank until it retires.
 * An RFM clears the tracker of every bank it covers when it retires.
 * Every ``REF_WINDOW.REFS`` refreshes of a rank clear all trackers of that
-  rank. This is the refresh window.
+  rank when the refresh that completes the count retires. This is the refresh
+  window. In same-bank mode a refresh is a whole REFsb set, and the count
+  advances by one bank index per REFsb.
 
 The DIMM model counts ACTs per row since the last RFM covering the row's bank
 or the last window boundary of its rank, whichever is later, and flags a row
@@ -636,20 +665,36 @@ Power-down and self-refresh
 ===========================
 
 A rank with no queued request for ``SCHED_PD.IDLE`` cycles (0 disables) has
-its banks closed and is sent PDE. It is sent PDX when a request for it arrives
-or a refresh falls due. Setting bit r of ``SCHED_SR.RANKS`` closes rank r's
-banks and sends SRE once no request for the rank is queued. Clearing the bit
-sends SRX. Requests to a rank in self-refresh wait until it leaves. No refresh
-is owed while a rank is in self-refresh.
+its banks closed with a PREab and is then sent PDE, so power-down is always
+precharge power-down. It is sent PDX when a request for it arrives or a
+refresh falls due. Setting bit r of ``SCHED_SR.RANKS`` closes rank r's banks
+and sends SRE once no request for the rank is queued. Clearing the bit sends
+SRX. Requests to a rank in self-refresh wait until it leaves. No refresh is
+owed while a rank is in self-refresh.
 
-A power-state command (PDE, PDX, SRE, SRX) is sent only after ``alert_window``
-cycles with no command issued and no alert on any of the five channels in
-either group, and nothing else is issued on any channel for ``alert_window``
-cycles after it. An alert in that time can only mean a DIMM dropped the
-power-state command, so it is resent to the alerting channels alone, followed
-by the same quiet window. Each resend counts as a retry for the stuck-alert
-limit. The recovery PREab of a retry skips ranks in power-down or
-self-refresh.
+Power-state commands (PDE, PDX, SRE, SRX) go out one at a time for both
+groups together. When either scheduler has one to send, both schedulers and
+the init-list player stop. The command is sent once ``alert_window`` cycles
+have passed with no command reaching the PHY and no unmasked alert on any
+channel, and nothing else reaches any channel in the ``alert_window`` cycles
+after it. When both groups have one, they take turns. A stop therefore costs
+both groups about ``2 x alert_window`` cycles per power-state command.
+
+An alert in the window after the command can only mean that DIMMs dropped
+it. The alert starts a retry as described under Alert retry. That retry
+returns only the power-state command, which the scheduler does not take
+back, and closes the awake ranks as usual. Once the retry is over and the
+alert has fallen, the command is sent again to the channels that alerted and
+are not killed, with the same quiet windows before and after. Each resend
+follows a retry, so it counts towards ``RETRY_LIMIT``. A channel whose alert
+sticks is killed, and the resend then goes to the others.
+
+The scheduler takes a rank's power state as changed when the command is
+first sent, and the exit times (tCPDED, tXP, tXS) start again at every
+resend. The recovery PREab of a retry skips ranks in power-down or
+self-refresh. A rank is closed before PDE and SRE, and no ACT reaches it
+between PDX or SRX and the end of the window after, so a rank whose
+power-state command was dropped on some channels never needs that PREab.
 
 Alert retry
 ===========
@@ -706,11 +751,11 @@ every unretired command of both groups:
    sf_align is flushed.
 3. Every unretired command goes back to its source. Queue entries become
    pending again with their blockers, REF and RFM are owed again, and the
-   init-list player rewinds to the first of its entries that had not
-   retired. ACT and PRE are regenerated rather than replayed.
-4. A PREab goes to every rank that has had an ACT since its last PREab, REFab
-   or RFMab and is not in power-down or self-refresh, at most one per cycle
-   and group. Each waits until tRAS, tRTP and tWR of every bank of the rank,
+   init-list player rewinds (see below). ACT and PRE are regenerated rather
+   than replayed.
+4. A PREab goes to every rank that has had an ACT since its last PREab,
+   REFab, RFMab, PDE or SRE and is not in power-down or self-refresh, at
+   most one per cycle and group. Each waits until tRAS, tRTP and tWR of every bank of the rank,
    and any refresh or RFM time still running in the rank, have passed, counted
    from every command that reached the PHY, returned ones included. All banks
    are then marked closed and picking resumes. Until every write returned in
@@ -720,6 +765,17 @@ The last rule matters because a returned write may have reached some
 channels and not others. A read of such a torn stripe, even one accepted
 before the write, would fail the parity check, or with a channel erased would
 rebuild wrong data.
+
+The init-list player goes back to the oldest command, by entry and rank,
+that either group had not retired, and plays on from there with the entries'
+waits. A command that a group had already retired, or never sent, before that
+point is skipped for that group. Every entry therefore reaches each of its
+channels finally exactly once, whatever the number of retries. For example, if
+group A still held rank 1 of entry 6 and everything after it while group B
+held nothing, the player resumes at entry 6 rank 1 for A, and B gets nothing
+until the player has passed the last command B had sent.
+``STATUS.INIT_DONE`` is set only once the last entry's wait has elapsed and
+neither group holds an unretired command of the list or runs a retry.
 
 Alerts that arrive during steps 2 to 4 need no action, because every command
 they can belong to is already being returned. At the end of every retry each
@@ -769,6 +825,8 @@ threshold of zero turns the bucket's action off.
   killed whatever state the other channels are in (see alert retry).
 * A firmware kill through ``CHAN_CMD`` always takes effect. It writes no log
   entry and sets no interrupt.
+* Every kill takes effect even in the cycle in which the rebuild joins or
+  ends. The channel then stays KILLED, and the rebuild end is still logged.
 
 With two channels killed every read is UE and returns SLVERR, writes still go
 to the channels in service, and the block keeps accepting and answering every
@@ -830,11 +888,25 @@ A START during a pass restarts the pass from step 1. Changing POP while
 patrol or a pass runs is not supported.
 
 A line's parity check fails when its decode event has ``mismatch`` set or
-names a suspect channel. A line that was never written fails it too, because
-its key is wrong in every channel. ``PATROL_MISMATCH`` adds one for every line
-of a pass whose parity check fails, so after a pass it holds the number of
-such lines in the array. Patrol lines outside a pass, including those still
-in flight at START, are not counted.
+names a suspect channel. ``PATROL_MISMATCH`` adds one for every line of a pass
+whose parity check fails, so after a pass it holds the number of such lines
+in the array. Patrol lines outside a pass, including those still in flight at
+START, are not counted.
+
+The block does not know which lines have been written, and patrol visits
+every populated line. A line never written since power-up holds no valid key
+in any channel, so it reads as UE with every channel suspect. Such a visit is
+handled like any other UE read. It is counted, logged as ``ERR_UE`` with
+SOURCE 1, charges the channel bucket of every channel in service, fails the
+parity check of a pass and is not written back. With ``RAS_CTRL.AUTO_KILL``
+set, a patrol over unwritten memory will therefore kill a healthy channel.
+Firmware must write every populated line (a zero fill through the AXI ports
+will do) before it sets ``RAS_CTRL.PATROL`` or writes ``PATROL_CMD.START``.
+
+A patrol step keeps its group busy, so ``STATUS.GROUP_IDLE`` is set only
+between steps. A pass cannot be cancelled, so firmware that needs both groups
+idle while a pass runs sets ``RAS_PATROL.INTERVAL`` to 0xFFFF, which leaves
+about 65,000 idle cycles between steps.
 
 Demand scrub
 ~~~~~~~~~~~~
@@ -891,9 +963,9 @@ events of the table.
 ================ =================== =================================================
 Event            TYPE                CHAN and DEV
 ================ =================== =================================================
-UE line          ``ERR_UE``          lowest suspect channel and its ``corr_dev``
-                                     (channel 0 when none is suspect)
 unblamed line    ``ERR_MISMATCH``    zero
+other UE line    ``ERR_UE``          lowest suspect channel and its ``corr_dev``
+                                     (channel 0 when none is suspect)
 other line       ``ERR_CE``          lowest channel that makes the line noteworthy,
                                      and its device when a single one is named,
                                      else 15
@@ -905,6 +977,9 @@ orphan data      ``ERR_ORPHAN_DATA`` group and lowest channel
 rebuild end      ``ERR_REBUILD``     rebuilt channel, DEV 0 when completed and 1 when
                                      stopped
 ================ =================== =================================================
+
+An unblamed line is UE as well, and its entry has TYPE ``ERR_MISMATCH``, not
+``ERR_UE``. It still counts in ``LINE_UE``.
 
 Line entries carry the line's DRAM address in ``LOG_ADDR``. SOURCE names the
 reader of the line: 0 for a host read, 1 for a patrol scrub, 2 for a demand
@@ -941,7 +1016,9 @@ DEV_CE       charge of that device's bucket
 ``IRQ_STATUS`` bits are set by their causes and cleared by writing one. A set
 in the same cycle as a clear wins. ``irq_o`` is high while ``IRQ_STATUS &
 IRQ_ENABLE`` is nonzero. The result of an event is visible over APB within
-three cycles, which any APB read that starts after the event covers.
+three cycles, which any APB read that starts after the event covers. A mark
+or channel kill that a bucket takes because of the event is visible in the
+same time, but its log entry comes one cycle later.
 
 ============ ==============================================================
 Cause        Set by
@@ -993,8 +1070,9 @@ A rebuild of channel c runs as follows.
 2. sf_rebuild sets c ISOLATED, which clears c's marks in both groups and
    every rank, and then plays the init list to c alone (every entry's channel
    mask is replaced by c) while the other four channels carry traffic.
-   ``STATUS.INIT_BUSY`` and ``INIT_DONE`` and the MRR registers behave as for
-   a boot list.
+   ``STATUS.INIT_BUSY`` and ``INIT_DONE`` behave as for a boot list. An MRR
+   of the rebuild list updates only c's byte of the MRR registers in each
+   group, and the other channels keep the values of the last boot list.
 3. The join starts when the list has ended and ``CTRL.ENABLE`` is set. Both
    groups stop picking, wake ranks in power-down, close every bank and wait
    until no command is unretired. c then becomes REBUILDING with both
@@ -1007,22 +1085,25 @@ A rebuild of channel c runs as follows.
    dirty check as scrub. A step whose read is UE writes the line back as
    poison (key zero) under the same dirty check, so the line stays UE until a
    host writes it.
-5. The watermark passes a line when its walk write has retired, or when a host
-   write enqueued after the walk read has retired. A walk write returned by a
-   retry is sent again, and the watermark waits for its retirement. The
-   watermark passes lines in walk order, so it always names the first line
-   whose step is not complete.
+5. The watermark passes a line when its walk step is complete. A step whose
+   write-back entered the write queue is complete when that walk write has
+   retired. A step dropped by the dirty check is complete when its read data
+   has come back and the youngest host write that made it dirty has retired.
+   A walk write returned by a retry is sent again, and the watermark waits for
+   its retirement. The watermark passes lines in walk order, so it always
+   names the first line whose step is not complete.
 6. When both walks have passed their last line, c becomes HEALTHY,
    ``STATUS.REBUILD_DONE`` is set, an ``ERR_REBUILD`` entry with DEV 0 is
    logged and ``IRQ_STATUS.REBUILD`` is set.
 
-The join REFab counts as one refresh of its rank (see refresh and row
-hammer), and its RAA reduction and tracker effects are applied at retirement
-like those of any REFab. An alert during the join is retried like any other.
-A join REFab returned by the retry is owed again and goes out later as an
-ordinary refresh, to all five channels. Firmware must not hold a rank in
-self-refresh (``SCHED_SR.RANKS``) while a rebuild runs, because such a rank
-gets no join REFab and c's copy of it would not be in self-refresh.
+The join REFab counts as one refresh of its rank and clears any refreshes
+pulled in before it (see refresh and row hammer), and its RAA reduction and
+tracker effects are applied at retirement like those of any REFab. An alert
+during the join is retried like any other. A join REFab returned by the retry
+is owed again and goes out later as an ordinary refresh, to all five channels.
+Firmware must not hold a rank in self-refresh (``SCHED_SR.RANKS``) while a
+rebuild runs, because such a rank gets no join REFab and c's copy of it would
+not be in self-refresh.
 
 Walk order and watermark
 ------------------------
@@ -1051,9 +1132,12 @@ the data-bus cycles of that group. The bucket earns SHARE tokens per cycle and
 a step costs 256 tokens (two data-bus cycles). SHARE values above 64 act as
 64, and SHARE 0 stops the walk. The bucket holds at most 6144 tokens (24
 steps), so steps that could not be sent while the maintenance entries were
-busy are caught up later. Under saturated host traffic each group's walk
-advances at ``SHARE / 256`` lines per cycle within 5%. For example, SHARE 32
-(25% of the data bus) gives one line every 8 cycles per group.
+busy are caught up later. SHARE may be changed during a rebuild. The new value
+applies from the cycle after the register write, and the tokens already in the
+bucket are kept, except that no step is admitted while SHARE is 0. Under
+saturated host traffic each group's walk advances at ``SHARE / 256`` lines per
+cycle within 5%. For example, SHARE 32 (25% of the data bus) gives one line
+every 8 cycles per group.
 
 A group holds at most 24 maintenance steps in flight, shared by the walk and
 scrub, and the walk keeps at most 32 of its own steps between the watermark
@@ -1085,9 +1169,13 @@ Another channel killed after the join       c stays in service in state REBUILDI
                                             hosts after the join.
 c killed after the join (firmware or stuck  c stays KILLED and every line is rebuilt from the other
 alert)                                      four, as before the rebuild.
-``CTRL.ENABLE`` cleared                     the rebuild pauses. The init list plays on, but the join
-                                            does not start and no walk step is admitted. Setting
-                                            ENABLE again resumes from the watermark.
+``CTRL.ENABLE`` cleared                     the rebuild pauses. The init list plays on, a join that has
+                                            not started waits and no walk step is admitted. A join
+                                            already under way completes, and walk steps in flight
+                                            complete and move the watermark. The ports lower
+                                            ``arready`` and ``awready`` as they do without a rebuild,
+                                            and transfers already accepted complete. Setting ENABLE
+                                            again resumes from the watermark.
 Reset                                       the rebuild is lost with every other state (see reset).
                                             c comes out of reset HEALTHY although it holds stale data
                                             above the watermark. Firmware must write KILLED to c
@@ -1113,9 +1201,10 @@ entry's first command follows in cycle n + 9.
 
 Firmware loads the list, writes ``INIT_LEN`` and sets ``CTRL.INIT_START``.
 ``STATUS.INIT_BUSY`` is set while the list runs and ``STATUS.INIT_DONE`` when
-the last entry's wait has elapsed. INIT_DONE clears when the player starts
-again. MRR results are captured per group and channel in the MRR registers,
-which hold the last MRR's value. The firmware's waits must meet every DRAM
+the last entry's wait has elapsed and every command of the list has retired
+(see Alert retry). INIT_DONE clears when the player starts again. MRR results
+are captured per group and channel in the MRR registers, which hold the last
+MRR's value. The firmware's waits must meet every DRAM
 timing constraint between the list's commands, because the player checks
 none.
 

@@ -115,7 +115,7 @@ REGISTERS = [
         ("THRESHOLD", 0, 16, 512, "tracked row count that forces an RFM"),
     ]),
     ("REF_WINDOW", 0x310, "RW", "Refresh window", [
-        ("REFS", 0, 13, 8191, "REF commands per refresh window; clears the trackers"),
+        ("REFS", 0, 13, 8191, "refreshes per refresh window (a REFab or a whole REFsb set); clears the trackers"),
     ]),
     ("SCHED_WM", 0x400, "RW", "Write drain", [
         ("HIGH", 0, 7, 48, "write queue level that starts a drain"),
