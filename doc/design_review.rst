@@ -95,7 +95,8 @@ First review
        of both groups, nothing else follows for one window, an alert in that
        time resends the command to the alerting channels alone, and the
        recovery PREab skips ranks in power-down or self-refresh.
-     - test_dr7_power_alerts
+     - test_dr7_power_alerts, with a check of the quiet windows and of the
+       resend targets on the PHY
    * - DR-8
      - One channel drops an RFM. The controller had already reduced the RAA
        count and cleared the tracker at issue, so ACTs resume and that DIMM

@@ -9,19 +9,7 @@ in the Saalfeld-RAIM interface specification, whether or not it is built.
 Not built
 =========
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - Init-list player rewind after a retry
-     - The player restarts its current entry instead of the first unretired
-       entry of the retry window, so an entry sent earlier in the window is
-       not sent again.
-   * - Power-state commands and alerts (design review row DR-7)
-     - Neither the quiet alert window around power-down and self-refresh
-       entry nor the resend to the alerting channels alone is built.
+Every behaviour in the specification has RTL behind it.
 
 Not working as specified
 ========================
@@ -32,42 +20,70 @@ Not working as specified
 
    * - Item
      - Reason
+   * - Rebuild share (design review row DR-9)
+     - test_rebuild_share (seed 73) walks far below ``SHARE / 256`` lines per
+       cycle: at SHARE 13 group 0 reaches 0.0503 and group 1 0.0292 against
+       0.0508, and at SHARE 32 0.0613 and 0.0208 against 0.1250. Host traffic
+       fills only about 60% of the data bus in that test, so the walk is not
+       held back by the token bucket. A likely cause is that a walk write-back
+       waits in the write queue for a drain batch or the age cap, so a step
+       holds its maintenance entries for hundreds of cycles rather than the
+       75 the 24 entries were sized for. This has not been measured. Under
+       the closed page policy group 0 walked 1,801 lines in about 90,000
+       cycles at SHARE 48, which test_rebuild_page_policy prints but does not
+       judge. The rebuild bench, with models of the schedulers, meets every
+       share within 0.1%.
+   * - Sequential mix throughput
+     - test_seq_throughput: sequential writes reach 100.0% and reads 98.7% of
+       the data bus, but two ports reading and two writing reach 78.3% per
+       group against 85%. The best figure, 79.8%, was measured before the
+       scheduler's mode rule for a side down to fewer than ``min_batch``
+       requests, which did not help. Each group serves one reading port,
+       whose 32 return slots each hold a line until it has gone out on R, so
+       the group reads about 0.3 lines per cycle and turnarounds take the
+       rest. With every port reading and writing (test_full_rate) the buses
+       reach 98.4%. Two attempts made.
    * - Unloaded read latency
-     - test_read_latency measures 39 cycles from AR to the first R beat,
-       healthy and with a killed channel alike, against the architecture
-       budget of about 28 (``rd_lat`` 10, reset ``CA_WINDOW`` 12). About 16
-       of the 39 cycles lie between AR and the RD, most of them the ACT and
-       tRCD of a closed bank. From RD to the first R beat it measures 24
-       cycles where the latency table of the specification adds up to 23.
-       The issue unit bench (phase align_retire_limited) finds the stripe
-       leaving alignment in the specified cycle, so the extra cycle lies
-       between the aligner and the R channel.
-   * - Beyond-design trials (use case 1)
-     - Through the ports, 100,000 trials of test_beyond_design (seed 91,
-       ``+TRIALS=100000``) flagged 99.831% as uncorrectable against the 99.9%
-       target, with 169 OKAY reads of wrong data. 128 of them are one batch:
-       two devices of one channel with fixed error patterns (one lane
-       flipped, and the pattern 0x50) while another channel returned garbage.
-       A fixed pattern gives every codeword of the burst the same syndrome,
-       so when the pair miscorrects to a single device it does so in all
-       eight codewords, the channel is not suspect, and the dead channel is
-       rebuilt from it. The other 41 had the dead channel returning another
-       line's data whose address key equals the read line's (one chance in
-       255), so it decoded clean. ``make test`` runs 20,000 trials (seed 1),
-       which flagged 99.985%.
+     - test_read_latency measures 32 cycles from AR to the first R beat,
+       healthy and with a killed channel alike, against the architecture's
+       budget of about 28 (``rd_lat`` 10, reset ``CA_WINDOW`` 12). An
+       unloaded read under the adaptive page policy finds its bank closed,
+       so 9 cycles lie between the request and the RD (ACT and tRCD), and
+       ``CA_WINDOW`` rather than ``rd_lat`` sets the 13 cycles from the RD to
+       the stripe leaving alignment. A row hit takes 28 (measured with a
+       private variant of the test, not in the suite). Every row of the
+       latency table in the specification matches what the test measures.
+   * - Init-list player after a retry during a rebuild
+     - The player resumes from the oldest command of each group that had not
+       retired. If a player MRR waits behind scheduler reads while a later
+       MRW of the list retires, that MRW is sent again. This needs the player
+       to run while host traffic flows, which happens only for a rebuild
+       list. An exact rewind needs a retired flag per list command.
+   * - Clearing ``CTRL.ENABLE``
+     - sf_refresh resets the owed refresh counts and REFI timers while
+       ENABLE is clear, although the specification says that clearing
+       ENABLE only lowers ``arready`` and ``awready``.
 
-   * - Scrub write-back of a UE line
-     - The Scrub section says a scrub does not write back a UE line, but the
-       maintenance path writes every UE step back as poison, scrub and
-       rebuild steps alike. The line stays UE either way, and the scheduler
-       bench expects the poison write, so the two disagree only on the extra
-       write.
-   * - Beyond-design faults with fixed patterns
-     - Fixed error patterns of two devices give every codeword the same
-       syndrome (see the beyond-design row above). Mapping the bits of each
-       symbol differently per codeword would make a fixed pin pattern a
-       different symbol error in each codeword, but that changes the data
-       layout of the specification and has not been tried.
+Limits of the design
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Power-state commands
+     - Each PDE, PDX, SRE or SRX stops both groups for about twice
+       ``ALERT_WINDOW`` cycles, because it goes out alone between two quiet
+       alert windows. A PDE after the closing PREab also waits a further
+       ``SCHED_PD.IDLE``, because the PREab restarts the rank's idle count.
+   * - Beyond-design faults
+     - The remaining misses of the beyond-design trials are dead-channel
+       bursts of another line whose 8-bit address key equals the read line's
+       (one chance in 255), which decode clean. A key with its own address
+       byte per codeword would remove most of them but changes the address
+       key of the specification.
 
 Not yet verified or measured
 ============================
@@ -78,33 +94,18 @@ Not yet verified or measured
 
    * - Item
      - Reason
-   * - Refresh postponement at its limit
-     - test_refresh_postpone_limit checks that no DIMM count passes
-       ``POSTPONE_MAX + 1`` at REFI 390 with saturated row-hit reads, but the
-       largest count we saw was 1 for ``POSTPONE_MAX`` of 1, 4, 8 and 15. The
-       scheduler refreshes before it has to, so this traffic from the ports
-       never drives a rank to its limit.
-   * - Rebuild at the top level
-     - The rebuild sequence, walk, watermark and share run in rebuild_unit
-       against models of the schedulers and channel states. A full walk
-       through the ports covers at least ``2^22`` lines per group (``ROW_BITS``
-       is at least 14), which is about 17 million cycles per group at the
-       largest share, so top-level runs cover the join and a partial walk.
-   * - Rebuild end racing a kill of c
-     - The walk sets c HEALTHY one cycle after it sees both walks complete. A
-       stuck-alert kill of c in that same cycle is overwritten, because sf_ras
-       gives the rebuild unit the last word on c.
-   * - Patrol and demand scrub at the top level
-     - The scrub engines are built as the RAS section of the specification
-       describes, but the top-level scrub tests have not yet been run against
-       them.
-   * - ``CTRL.ENABLE`` clear with requests waiting at the ports
-     - test_enable_clear passed with transfers in flight and W beats sent
-       after the clear. The check that requests queued during the clear are
-       not accepted was added afterwards and has not been run yet. The
-       specification does not say in which cycle after the APB write the
-       ports stop accepting, so the test checks from the second cycle after
-       the write completes.
+   * - Full rebuild walk at the top level
+     - A full walk through the ports covers at least ``2^22`` lines per group
+       (``ROW_BITS`` is at least 14), which is about 17 million cycles per
+       group at the largest share, so top-level runs cover the join and a
+       partial walk (2,048 lines per group in test_rebuild_saturated). The
+       rebuild bench runs full walks of small populations.
+   * - Beyond-design trials at full count
+     - 100,000 trials (seed 91, ``+TRIALS=100000``) flagged 99.946% as
+       uncorrectable, measured on the tree just before the last round of
+       scheduler, issue and host changes. ``make beyond-design`` has not been
+       run on the committed tree, where the 20,000 trials of ``make test``
+       flag 99.970%.
    * - Other tests of the test plan
      - Tests that the test plan names but the test lists do not hold are not
        yet written.
@@ -114,40 +115,46 @@ Not yet verified or measured
        devices. It runs as a bounded check of depth 5, which carries the
        first input after reset through the three decoder stages, not as an
        unbounded proof, because the induction step had not finished after
-       20 minutes. The proof that no
-       rebuild write overwrites a newer host write is not written, and the
-       formal target is not part of CI.
+       20 minutes. The proof that no rebuild write overwrites a newer host
+       write is not written, and the formal target is not part of CI.
    * - Coverage
-     - The 90% line and branch target is not yet measured, and the Makefile
-       has no coverage target.
+     - ``make coverage`` has been run over the unit benches except the
+       scheduler bench: 97.9% of lines, 95.0% of branches and 72 of 87 cover
+       points. The scheduler bench and the top-level suite have not been run
+       with coverage, so the figure for the whole RTL is not known, and the
+       target is not part of CI because it needs a build of its own of every
+       bench.
    * - Setup timing at 400 MHz
-     - ``make synth`` now maps every unit (about 5.0 million cells and
-       0.60 mm2 of logic plus 0.07 mm2 of macros before buffering), but the
-       linked block passed 9.5 GB in OpenROAD while still reading the
-       netlists, so the block has not been timed and no slack figure exists
-       for the current RTL. The two schedulers are 3.5 million of those
-       cells, which is a design problem of the 128-entry queue and its
-       compare matrices, not only of the flow. The last slack figures are
-       from the earlier unit-alone runs (sf_align -418 ps, sf_raim -1195 ps,
-       sf_issue -300 ps). Since then sf_raim was split over three stages and
-       sf_ras lost its long log and bucket chains, neither re-timed, and
-       sf_align and sf_issue were not pipelined. A next step is to time the
-       scheduler alone and link a timing model of it into the block.
-   * - ``DEV_CE`` read timing
-     - A window read now selects the ten counts of one group, rank and
-       channel into a register in the request cycle and the device in the
-       next, but the new path has not been timed in the ASAP7 flow.
+     - ``make synth`` times the linked block before placement, with the
+       schedulers entering it as timing models (see Synthesis and timing).
+       It misses 400 MHz by 42.3 ns with 7,326 failing endpoints. The
+       scheduler queue's stage-1 vectors came from a chain of about 1,600
+       cells through all queue entries. That chain has since been rewritten
+       as reductions over the rows and columns of the older-same-bank matrix,
+       but the scheduler has not been synthesized again (about an hour and a
+       half). Its stage-2 paths (``col_q``, ``row_q``, ``col_cmd_o``,
+       ``rd_col_start_q``, ``quiesce_ack_o``) missed by 1.3 to 1.7 ns and
+       ``timing_cfg_i`` into stage 2 by 1.6 ns in the same run. The host read
+       return path from ``axi_rready_i`` into ``slot_free`` misses by
+       1.38 ns, and the host's ID lookup in the read table by 1.83 ns alone.
+       The power-state gate in the sf_top glue misses by 67 ps on an
+       unbuffered net with 60 loads. Every other unit meets timing, alone and
+       in the block. Two rounds of fixes were made, and the second round's
+       scheduler rewrite has not been timed.
    * - CI run time
-     - Top-level runs are now parallel and the planted-fault benches build
-       without optimization. The run time of ``.ci/run`` on two cores was not
-       measured. The top-level testbench build alone takes about 16 minutes
-       of wall time on eight cores.
+     - ``make test`` took about 17 minutes on eight cores with other work on
+       the machine. A run of ``.ci/run`` on two cores was started under a
+       load average of 16 to 44 and did not finish, so the two-core time of
+       a quiet machine is not known.
    * - Planted faults
-     - The table holds 22 rows. Eight rows left it because their lines were
-       rewritten, and the draw of their replacements has not been made. The
-       rebuild unit's rows 23 and 28 are not run, because its own tests do
-       not pass yet, and row 23 was caught only by the register bench's
-       failing player rewind case.
+     - The table holds 30 rows, 15 in control and 15 in data logic. Rows 31
+       to 38 replaced the eight whose lines were rewritten. Rows 34, 35, 37
+       and 38 are killed. Row 36 (init-list player) survives the register
+       bench. Rows 31 to 33 (scheduler) have no result, because their builds
+       timed out on a loaded machine. The lines of rows 1 and 3 (host), 35
+       and 37 (aligner) and 28 (player) have been rewritten since, so the
+       next draw drops them and adds their replacements. The rebuild unit's
+       rows 23, 28 and 36 are not run in CI.
    * - Place and route
      - ``make pnr`` has not been run. Its script runs the stock flow unit by
        unit.
@@ -157,7 +164,7 @@ Failing tests
 
 The tests below fail and are listed in ``dv/tests/known_issues.txt``. Each
 figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
-16 Gb devices.
+16 Gb devices unless the test draws a parameter set.
 
 .. list-table::
    :header-rows: 1
@@ -166,63 +173,18 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - Test
      - Reason
    * - test_seq_throughput
-     - Sequential writes reach 100.0% and reads 98.7% data-bus utilization,
-       but the mix of two ports reading and two writing reaches 79.8% in each
-       group against the 85% target. Every port then has to run at its own
-       peak at once, and read-write turnarounds take the rest. With every port
-       reading and writing (test_full_rate) the buses reach 98.4%. One
-       attempt so far.
-   * - test_random_closed_page
-     - Random closed-page reads reach 85.5% of the bound of one line per
-       group per cycle with one rank and 86.1% with two, but 84.3% with four
-       ranks (0.859 and 0.828 lines per cycle in groups 0 and 1), against 85%.
-       Group 1 is lower in every run. The scheduler alone reaches 96% and
-       more (sched_unit). One attempt so far.
-   * - Rebuild tests (test_rebuild_saturated, test_rebuild_share,
-       test_rebuild_host_wins, test_rebuild_alert_write,
-       test_rebuild_second_kill, test_rebuild_refresh_limit,
-       test_rebuild_stale_ue, test_rebuild_page_policy,
-       test_rebuild_reset_mid)
-     - The walk now runs after the join (4,444 lines passed in the saturated
-       run, and a patrol pass afterwards found no parity mismatch), but
-       the runs then stop on the walk assertion WalkWithoutRebuilding (the
-       second-kill run on WalkHeld of the maintenance merge, the page-policy
-       run in a simulator crash). Seeds 71, 74 and 83 first count two or
-       three lines behind the watermark whose data differ from the
-       reference. Not yet diagnosed, so rebuild is not fit for use.
-   * - test_patrol_device
-     - At the end of the test ``STATUS.GROUP_IDLE`` of group 1 stays clear
-       for 20,000 register reads. The test passed on an earlier build of the
-       scrub RTL, before the rebuild and scheduler changes that followed.
-       Not yet diagnosed.
-   * - regs_unit player_rewind
-     - The register bench loads a two-entry list and expects its first entry
-       on the player port within about 120 cycles. It sees no entry then, no
-       resend after the rewind pulse and no ``STATUS.INIT_DONE`` within 200
-       polls. The bench checks the earlier rewind rule (resend the current
-       entry), which the specification replaces with a rewind to the first
-       unretired entry, but the missing first entry is not explained by
-       that. Not yet diagnosed.
-   * - test_read_latency
-     - RD to the first R beat takes 24 cycles where the latency table adds up
-       to 23 (see unloaded read latency above).
-   * - test_rw1_older_read
-     - In 32 attempts the older read never issued within ``ALERT_WINDOW``
-       after the failing write of its line, so the case was not reached. No
-       SLVERR and no wrong data were seen.
-   * - test_dr7_power_alerts
-     - CA-parity errors on PDE, PDX, SRE and SRX give 2464 DIMM violations:
-       PREab inside tXS after SRX, ACT and PREab to ranks in self-refresh or
-       power-down, and PDX or SRX to ranks not in that state. The power-state
-       rules are not built.
-   * - test_player_rewind, test_alert_random
-     - The init-list player rewind is not built (see above). MRWs dropped on
-       the alerting channel are not sent again, and test_alert_random reads
-       zero from the MRR registers after an alert during the boot list. Its
-       random phase also sees PDX to a rank not in power-down, and seed 69
-       counts one final RD more than host reads on three lines, on all five
-       channels. The latter may come from reads retiring one per cycle across both
-       groups rather than per group, which the specification leaves open.
+     - Sequential mix at 78.3% against 85% (see above).
+   * - test_rebuild_share
+     - Walk progress far below the programmed share (see above).
+   * - test_row_hammer (seed 7)
+     - Seed 7 runs same-bank refresh with ``HOT_ROW.THRESHOLD`` 9 below
+       ``RAA.IMT`` and CA-parity errors on 40 REF and RFM commands. Rows of a
+       bank take up to 13 ACTs against 9 on the channels that dropped an
+       RFMsb of that bank (channels 1 to 3 of group 0 in the first case),
+       while the channels that received it stay within the threshold. Seeds
+       8 to 10, with all-bank refresh or without alerts, pass since the
+       refresh window counts each rank's own retired refreshes. The seed
+       failed before that change too. Not yet diagnosed.
 
 Specification questions
 =======================
@@ -236,28 +198,29 @@ reading given here until the specification settles them.
 
    * - Point
      - Reading taken
-   * - Patrol over never-written lines
-     - Such a line is UE with every channel suspect, so each visit charges
-       the channel buckets and counts in ``PATROL_MISMATCH``. With
-       ``RAS_CTRL.AUTO_KILL`` set, patrol of unwritten memory can kill a
-       channel. The tests write the lines they scrub.
-   * - Log type of an unblamed line
-     - An unblamed line is also UE. The reference model logs it as
-       ``ERR_MISMATCH``.
-   * - Read retirement order
-     - Reads retire in issue order at most one per cycle. The replay check
-       takes this per group. test_alert_random seed 69 counts one final RD
-       more than host reads on three lines, which fits a limit across both
-       groups or a resent retired read.
+   * - Alert of a killed channel during a rebuild
+     - A channel killed by its retry limit has its alert masked. The
+       specification does not say whether a firmware kill masks it, nor
+       whether a rebuild start or the join unmasks it. The rebuild tests
+       aim write-CRC errors at the rebuilt channel after its join and expect
+       them to be retried like any other.
+   * - End of a stopped rebuild
+     - Firmware cannot see when the walk steps of a stopped rebuild have
+       completed. The tests wait before a new start. A reading such as
+       "``STATUS.REBUILD_BUSY`` stays set until every walk step of the
+       stopped rebuild has completed" would settle it.
+   * - Quiet window of a power-state command
+     - "Nothing else is issued on any channel for alert_window cycles after
+       it" could forbid a second power-state command (the other group's SRE,
+       say) inside the window. The quiet-window check lets other power-state
+       commands through and flags every other command and every alert.
    * - Recovery PREab and refresh times
      - The DIMM behaviour section makes a PRE to a closed bank legal, while
        the alert retry makes the recovery PREab wait for running REFsb and
        RFMsb times. The DIMM model checks the latter only in
        test_alert_recovery_timing.
-   * - Refresh window and thresholds
-     - ``REF_WINDOW.REFS`` counts refreshes in the specification and REF
-       commands in the register table, which differ in same-bank mode. No
-       legal ranges are given for ``RAA.IMT``, ``RAA.MMT``,
+   * - Thresholds
+     - No legal ranges are given for ``RAA.IMT``, ``RAA.MMT``,
        ``HOT_ROW.THRESHOLD``, ``REF_WINDOW`` or ``POSTPONE_MAX``. The tests
        draw ``IMT`` from 4 and ``MMT`` at least ``IMT``.
    * - Clearing ``CTRL.ENABLE``

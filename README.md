@@ -71,32 +71,32 @@ at 400 MHz on ASAP7 for DDR5-6400.
   population as run-time registers, and an init-list player for firmware
   command lists.
 
-The init-list player rewind after a retry and the power-state alert rules of
-the specification are not built yet. The Known issues document lists these
-and every other open item.
+The Known issues document lists what misses its target or is not yet
+measured, among them the rebuild share through the ports, the sequential mix
+and setup timing.
 
 ## Measured results
 
-Every figure below comes from one `.ci/run` of the current tree on an
+Every figure below comes from one `make test` of the current tree on an
 eight-core machine, except where the last column names another target.
 Top-level runs use DDR5-6400 with 16 Gb devices unless the test draws a
 parameter set.
 
 | Result | Target | Value | Measured by |
 |---|---|---|---|
-| Sequential single-ID read stream, data-bus use per group | at least 85% | 94.5% | `make test` (test_dr2_same_id) |
-| Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.7%, 100.0% and 79.8%, mix missed | `make test` (test_seq_throughput) |
-| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 85.5%, 86.1% and 84.3%, four ranks missed | `make test` (test_random_closed_page) |
-| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 96.9%, 97.3% and 96.3% | `make test` (sched_unit) |
+| Sequential single-ID read stream, data-bus use per group | at least 85% | 95.2% and 98.0% | `make test` (test_dr2_same_id) |
+| Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.7%, 100.0% and 78.3%, mix missed | `make test` (test_seq_throughput) |
+| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 86.5%, 86.8% and 86.4% | `make test` (test_random_closed_page) |
+| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 96.4%, 96.4% and 95.4% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | 2.0 lines per cycle (204.8 GB/s) | 1.968 lines per cycle on the data buses (98.4%) | `make test` (test_full_rate) |
-| Degraded throughput against healthy, saturated reads | within 2% | 104.8% (garbage channel killed), 104.9% (stuck alert), 102.6% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
-| Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (median 43 in both) | `make test` (test_kill_throughput) |
-| Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles (architecture budget) | 39 cycles, missed | `make test` (test_read_latency) |
-| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.831% of 100,000 through the ports (seed 91), missed; 99.985% of the 20,000 in `make test`; 99.999% of 400,000 at the decoder and RAIM stage | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| Degraded throughput against healthy, saturated reads | within 2% | 106.1% (garbage channel killed), 105.3% (stuck alert), 103.4% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (median 36 in both) | `make test` (test_kill_throughput) |
+| Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles (architecture budget) | 32 cycles healthy and degraded (28 on a row hit), missed | `make test` (test_read_latency) |
+| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.946% of 100,000 through the ports (seed 91, on the tree before the last scheduler, issue and host changes); 99.970% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
-| Rebuild progress against programmed share | within 5% | within 0.1% at shares 13, 32 and 64 in the rebuild bench; not measured through the ports, where the rebuild tests fail | `make test` (rebuild_unit) |
-| Worst setup slack at 400 MHz, slow corner | no negative slack | not measured, the linked block did not fit in OpenROAD's memory | `make synth` |
+| Rebuild progress against programmed share | within 5% | within 0.1% at shares 13, 32 and 64 in the rebuild bench; through the ports 0.0503 and 0.0292 lines per cycle against 0.0508 at SHARE 13, missed | `make test` (rebuild_unit, test_rebuild_share) |
+| Worst setup slack at 400 MHz, slow corner | no negative slack | -42.3 ns and 7,326 failing endpoints before placement, missed: the scheduler's stage-1 chain through all queue entries, then the host read return path (-1.38 ns) and the power-state gate (-67 ps); the scheduler is linked as a timing model | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | not yet run | `make pnr` |
 
 | Check | Result |
@@ -104,8 +104,8 @@ parameter set.
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
 | `make test` | in that run 178 runs passed and 25 failed: the rebuild tests, player rewind in the top level and the register bench, DR-7 power-state alerts, read latency, RW-1 not reached, the sequential mix, four-rank closed page, test_patrol_device and test_power_down, every one a listed known issue except test_patrol_device, which was listed afterwards. The power-down check has been corrected since and passes |
-| `make mutants` | 20 rows run, 18 killed and 2 waived with reasons; the rebuild unit's two rows wait until its own tests pass, and eight rows left the table when their lines were rewritten |
-| `make model` | replay_msgs (979,288 states) and issue_pipe (4,147 states) pass |
+| `make mutants` | 30 rows, 15 in control and 15 in data logic; 27 run in CI (the rebuild unit's rows 23, 28 and 36 wait until its own tests pass); rows 31 to 38 replaced the eight whose lines were rewritten. Of the rows run so far, 22 are killed, rows 8 and 14 survive under their waivers, row 36 survives outside CI, and the scheduler rows 31 to 33 have no result yet |
+| `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
 | `make formal` | decoder check of depth 5 passes for one failed device and for two marked devices, and its SVA form passes in Verilator |
 
 The top-level testbench build takes about 13 minutes on eight cores, and the
@@ -129,19 +129,23 @@ Prerequisites:
 | `make test` | unit benches, RS vectors from galois and reedsolo, top-level tests |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make mutants` | planted one-line RTL faults, each run against its test |
+| `make coverage` | line, branch and cover-point coverage of the unit benches and the top-level suite |
 | `make model` | Murphi models of alert replay and the rebuild watermark |
 | `make formal` | SymbiYosys check of the channel decoder, and the same properties as SVA in Verilator |
 | `make beyond-design` | 100,000 beyond-design trials through the AXI ports |
 | `make synth` | every unit synthesized on ASAP7, then linked and timed as one block at the slow corner |
 | `make pnr` | place and route with the stock OpenROAD flow, unit by unit from one config and SDC |
 
-`make synth` runs Yosys one unit at a time and OpenROAD on the linked block.
+`make synth` runs Yosys and OpenROAD one unit at a time and OpenSTA on the
+linked block, with the schedulers entering it as timing models (see
+Synthesis and timing).
 `make pnr` still takes the block one unit at a time, because it is far above
 40,000 cells.
 
-CI runs `.ci/run`, which installs what it needs and runs `make ci`, that is
-`make lint elab test mutants`. Build output goes to `build/` (`BUILD=` moves
-it).
+CI runs `.ci/run`, which installs what it needs and runs `make ci` on `JOBS`
+cores (all of them by default): lint, elab and the top-level suite side by
+side with the unit benches, then the planted faults. Each stage prints its
+wall and CPU time. Build output goes to `build/` (`BUILD=` moves it).
 
 ## Layout
 
