@@ -257,11 +257,9 @@ module sf_sched_queue
   // Other entries of the same bank: the older ones are row e of the matrix, the younger ones
   // its column e. Stale bits of retired entries are masked by the valid bit in every use.
   logic [N-1:0] same_bank[N];
-  always_comb begin
-    for (int unsigned e = 0; e < N; e++) begin
-      for (int unsigned f = 0; f < N; f++) begin
-        same_bank[e][f] = older_q[e][f] | older_q[f][e];
-      end
+  for (genvar e = 0; e < N; e++) begin : g_same_bank
+    for (genvar f = 0; f < N; f++) begin : g_other
+      assign same_bank[e][f] = older_q[e][f] | older_q[f][e];
     end
   end
 
