@@ -147,14 +147,15 @@ Not yet verified or measured
        load average of 16 to 44 and did not finish, so the two-core time of
        a quiet machine is not known.
    * - Planted faults
-     - The table holds 30 rows, 15 in control and 15 in data logic. Rows 31
-       to 38 replaced the eight whose lines were rewritten. Rows 34, 35, 37
-       and 38 are killed. Row 36 (init-list player) survives the register
-       bench. Rows 31 to 33 (scheduler) have no result, because their builds
-       timed out on a loaded machine. The lines of rows 1 and 3 (host), 35
-       and 37 (aligner) and 28 (player) have been rewritten since, so the
-       next draw drops them and adds their replacements. The rebuild unit's
-       rows 23, 28 and 36 are not run in CI.
+     - The table holds 26 rows. Rows 31 to 38 replaced eight rows whose lines
+       were rewritten. Rows 1 and 3 (host) and 35 and 37 (aligner) left when
+       the read path was rewritten, and their four replacements have not
+       been drawn. In the last CI run 19 rows were killed, rows 8 and 14
+       survived under their waivers, and rows 32 and 33 (scheduler) survived
+       without a waiver. Both are listed in ``known_survivors.txt`` with
+       their reasons and wait for a scheduler bench case or an equivalence
+       proof. The rebuild unit's rows 23, 28 and 36 are not run in CI, and
+       row 36 survives the register bench.
    * - Place and route
      - ``make pnr`` has not been run. Its script runs the stock flow unit by
        unit.

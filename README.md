@@ -103,8 +103,8 @@ parameter set.
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | in that run 178 runs passed and 25 failed: the rebuild tests, player rewind in the top level and the register bench, DR-7 power-state alerts, read latency, RW-1 not reached, the sequential mix, four-rank closed page, test_patrol_device and test_power_down, every one a listed known issue except test_patrol_device, which was listed afterwards. The power-down check has been corrected since and passes |
-| `make mutants` | 30 rows, 15 in control and 15 in data logic; 27 run in CI (the rebuild unit's rows 23, 28 and 36 wait until its own tests pass); rows 31 to 38 replaced the eight whose lines were rewritten. Of the rows run so far, 22 are killed, rows 8 and 14 survive under their waivers, row 36 survives outside CI, and the scheduler rows 31 to 33 have no result yet |
+| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 15, rebuild 1, regs 14 and sched 21 runs); 85 of 88 top-level runs pass, and the three that fail are listed known issues (test_seq_throughput, test_rebuild_share, test_row_hammer seed 7) |
+| `make mutants` | 26 rows; 23 run in CI (the rebuild unit's rows 23, 28 and 36 wait until its own tests pass). 19 killed, rows 8 and 14 survive under their waivers, rows 32 and 33 survive as listed known issues, and four rows whose lines were rewritten await their replacements |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
 | `make formal` | decoder check of depth 5 passes for one failed device and for two marked devices, and its SVA form passes in Verilator |
 
