@@ -141,11 +141,17 @@ Not yet verified or measured
        unbuffered net with 60 loads. Every other unit meets timing, alone and
        in the block. Two rounds of fixes were made, and the second round's
        scheduler rewrite has not been timed.
-   * - CI run time
-     - ``make test`` took about 17 minutes on eight cores with other work on
-       the machine. A run of ``.ci/run`` on two cores was started under a
-       load average of 16 to 44 and did not finish, so the two-core time of
-       a quiet machine is not known.
+   * - CI run time on two cores
+     - ``.ci/run`` from a fresh clone took 26.4 minutes on eight cores (lint
+       3, elab 3, unit benches 11 and top-level suite 20 minutes side by
+       side, then the planted faults 16 minutes after the unit benches).
+       Lint, elab, the unit benches and the top-level suite used 72 minutes
+       of CPU time together. A two-core run (``JOBS=2``) was started beside
+       an earlier six-core run. It finished lint in 16, elab in 15 and the
+       unit benches in 35 minutes of wall time and was stopped in the
+       top-level suite, so the two-core time is not measured. From the CPU
+       times we expect roughly 70 to 90 minutes, which is inside two hours
+       but not well inside.
    * - Planted faults
      - The table holds 26 rows. Rows 31 to 38 replaced eight rows whose lines
        were rewritten. Rows 1 and 3 (host) and 35 and 37 (aligner) left when

@@ -108,8 +108,8 @@ parameter set.
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
 | `make formal` | decoder check of depth 5 passes for one failed device and for two marked devices, and its SVA form passes in Verilator |
 
-The top-level testbench build takes about 13 minutes on eight cores, and the
-whole `.ci/run` about 22 minutes without the planted faults.
+`.ci/run` from a fresh clone takes about 26 minutes on eight cores, planted
+faults included. Its two-core time has not been measured (see Known issues).
 
 ## Running
 
