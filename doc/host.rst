@@ -16,14 +16,13 @@ Module                   Contents
 ``sf_host_rd_port``      AR shape check, ``sf_map``, read table, R channel
 ``sf_host_rd_table``     128-entry read table with the per-ID chains, the two group offers and
                          the return queue
-``sf_host_rd_out``       landing register and two-line output stage of one port
+``sf_host_rd_out``       landing register and three-line output stage of one port
 ``sf_host_rd_group``     return buffer slots, per-port quota, read arbiter, return buffer
 ``sf_host_wr_port``      AW shape check, ``sf_map``, AW FIFO, line assembly, B FIFO
 ``sf_host_wr_group``     write buffer slots, write arbiter, write data buffer
 ``sf_map``               address decode, one registered stage
 ``sf_host_free``         bitmap free list with a stable registered candidate
-``sf_host_pick``         round-robin pick from a rotating pointer
-``sf_host_first``        lowest set bit of a vector, as a binary tree
+``sf_host_pick``         round-robin pick from a rotating start
 ======================== ===================================================================
 
 Address decode
@@ -56,7 +55,10 @@ as an error read. It never touches a group, and it returns ``arlen + 1`` beats
 Every table entry sits on two chains of reads with the same ID, both in
 acceptance order. The return chain holds every read. The dispatch chain holds
 only reads that need a group. New entries find the tail of each chain with an
-ID compare over the table. A read may be picked into its group's offer
+ID compare over the table, which runs in the AR handshake cycle beside the
+decode. Its one-hot result is registered with the insert and the free of that
+cycle already applied, so a read that follows another with its ID in the
+next cycle still finds it as the tail. A read may be picked into its group's offer
 register only when its dispatch predecessor has reached an offer, and an offer
 is held from its arbiter until that predecessor has its slot. So an older read
 always owns a return slot before a younger one with its ID, and running out of
@@ -85,12 +87,14 @@ the pick has nothing, so an unloaded read skips the pick. Group 0 goes first
 when both groups write such a line in one cycle. The queue head asks its group
 to read the line out. Each group reads one line per cycle, round robin over
 the ports, into the landing register of the port, which frees the slot. The
-line then enters the two-line output stage and leaves as two beats. A line
+line then enters the three-line output stage and leaves as two beats. A line
 that lands on an empty output stage is already offered on R in its landing
 cycle, straight from the buffer read data, and is stored in the stage as
 well, so R holds steady while ``rready`` is low. A port moves a line only
-when the output stage will have room for it, counting a last beat accepted in
-the same cycle, so a port can send one beat every cycle.
+when the output stage will have room for it. The room a last beat frees is
+counted from the next cycle, which keeps ``rready`` out of the read-out
+arbiter and the slot free list. With three lines a port still has a cycle or
+two to spare for a lost read-out arbitration and sends one beat every cycle.
 
 Writes
 ======
@@ -134,18 +138,32 @@ Timing
 ======
 
 The free lists and the round-robin picks find their lowest set bit with
-``sf_host_first``, a binary tree of depth log2(N). A loop over the 128
-requests would synthesize into a chain of 128 multiplexers. A free list takes
-its candidate from the registered bitmap only, so a slot released in this
-cycle can be handed out from the next cycle on. This matters only when the
-list has run empty, and the read table still has its entry in time, because
-an AR accepted after a release is inserted a cycle later.
+``sf_ffs``, the find-first module shared with the scheduler and the issue
+stage. It builds the lowest set bit from prefix ORs and its index from one OR
+tree per bit, both of depth log2(N). A loop over the 128 requests would
+synthesize into a chain of 128 multiplexers, because the mapping script does
+not rebalance logic. A round-robin pick keeps the bits above its last choice
+as a registered start mask. A free list takes its candidate from the
+registered bitmap only, so a slot released in this cycle can be handed out
+from the next cycle on. This matters only when the list has run empty, and
+the read table still has its entry in time, because an AR accepted after a
+release is inserted a cycle later.
 
-Timed alone with the ASAP7 recipe of the block at the slow corner and 800 ps
-on every port, the tree took ``sf_host_free`` with 128 entries from -728 ps to
-+1105 ps of slack and ``sf_host_pick`` with 128 requests from -1290 ps to
-+181 ps. ``sf_map`` with its two stages merged has 878 ps to spare.
-``sf_host`` as a whole has not been timed since.
+``sf_host`` was timed alone with the synthesis recipe of the block (mapped,
+buffered, not placed) at the slow corner, with 800 ps budgets on the AXI ports
+and the other ports left free. It meets 400 MHz with no failing endpoint and
+has 948,253 cells (151,127 um2) after buffering.
+
+============================================= ===========
+Path                                          Slack (ps)
+============================================= ===========
+worst path of the unit (return pick)          +766.3
+``arid`` into the registered ID lookup        +1210.4
+registered ID lookup into the insert          +1660.4
+``axi_rready_i`` to any register              +1111.2
+port credit to the read-out arbiter           +1579.9
+group slot free list                          +1573.8
+============================================= ===========
 
 Assertions
 ==========
@@ -155,7 +173,8 @@ payload held until ready, on inputs as well as outputs), on the scheduler
 requests (held until taken), on slot and entry allocation (never allocated
 twice, never released while free, never read or written while free), on the
 outstanding counts and FIFO levels, and on the ID chains (an offer is never
-visible while its predecessor lacks a slot, a tail is unique per ID).
+visible while its predecessor lacks a slot, a tail is unique per ID, and the
+registered tail lookup equals a direct one at every insert).
 
 Smoke bench
 ===========

@@ -250,9 +250,16 @@ after the alert must not retire, reads that had not retired must never leave
 sf_align, and no recovery PREab may appear unless ``close_ok_i`` of its rank
 was set (the bench drives it at random).
 
-Not covered yet
-===============
+Power-state gate
+================
 
-The resend of a dropped power-state command to the alerting channels alone is
-not built. The issue stage does not enforce the quiet window around
-power-state commands and relies on the scheduler for it.
+sf_issue_power sends PDE, PDX, SRE and SRX for both groups. When either
+scheduler wants one, it stops both schedulers and the player, waits until
+``alert_window`` cycles have passed with no command reaching the PHY and no
+unmasked alert, sends the command, and keeps every channel quiet for
+``alert_window`` cycles after it. It counts from registered copies of the
+issue and retry busy flags, which arrive late in the cycle, so it never sends
+in the first cycle of a stop. An alert in the window after the command starts
+a retry, and once the retry is over the command goes again to the alerting
+channels that are not killed. The gate has its own bench (tb_issue_power),
+which runs with the issue bench.

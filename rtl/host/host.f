@@ -1,6 +1,5 @@
 ${SF_ROOT}/rtl/host/sf_host_pkg.sv
 ${SF_ROOT}/rtl/host/sf_map.sv
-${SF_ROOT}/rtl/host/sf_host_first.sv
 ${SF_ROOT}/rtl/host/sf_host_free.sv
 ${SF_ROOT}/rtl/host/sf_host_pick.sv
 ${SF_ROOT}/rtl/host/sf_host_rd_table.sv

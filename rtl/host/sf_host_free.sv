@@ -22,16 +22,19 @@ module sf_host_free #(
   logic cand_valid_d, cand_valid_q;
   logic [IdxWidth-1:0] cand_idx_d, cand_idx_q;
   logic                pick_valid;
+  logic [   Depth-1:0] pick_onehot;
   logic [IdxWidth-1:0] pick_idx;
   logic                take;
 
   // Lowest free index, from the registered bitmap only because the release comes late
-  sf_host_first #(
+  sf_ffs #(
       .N(Depth)
   ) u_first (
-      .req_i  (free_q),
-      .valid_o(pick_valid),
-      .idx_o  (pick_idx)
+      .req_i       (free_q),
+      .start_mask_i('0),
+      .valid_o     (pick_valid),
+      .onehot_o    (pick_onehot),
+      .idx_o       (pick_idx)
   );
 
   assign take = (alloc_i || !cand_valid_q) && pick_valid;
@@ -41,9 +44,9 @@ module sf_host_free #(
     cand_valid_d = cand_valid_q && !alloc_i;
     cand_idx_d   = cand_idx_q;
     if (take) begin
-      free_d[pick_idx] = 1'b0;
-      cand_valid_d     = 1'b1;
-      cand_idx_d       = pick_idx;
+      free_d       = free_d & ~pick_onehot;
+      cand_valid_d = 1'b1;
+      cand_idx_d   = pick_idx;
     end
     if (release_valid_i) begin
       free_d[release_idx_i] = 1'b1;

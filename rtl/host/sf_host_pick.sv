@@ -1,4 +1,4 @@
-// Round-robin pick of one request out of many, searching upward from a rotating pointer
+// Round-robin pick of one request out of many, searching upward from a rotating start
 `include "sf_assert.svh"
 
 module sf_host_pick #(
@@ -13,44 +13,33 @@ module sf_host_pick #(
     output logic [IdxWidth-1:0] idx_o
 );
 
-  logic [IdxWidth-1:0] ptr_q;
-  logic [       N-1:0] upper;
-  logic                upper_valid;
-  logic [IdxWidth-1:0] upper_idx;
-  logic                any_valid;
-  logic [IdxWidth-1:0] any_idx;
+  logic [N-1:0] start_q;
+  logic [N-1:0] onehot;
+  logic [N-1:0] above;
 
+  sf_ffs #(
+      .N(N)
+  ) u_first (
+      .req_i       (req_i),
+      .start_mask_i(start_q),
+      .valid_o     (valid_o),
+      .onehot_o    (onehot),
+      .idx_o       (idx_o)
+  );
+
+  // Everything above the pick starts the next search
   always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      upper[i] = req_i[i] && (IdxWidth'(i) >= ptr_q);
+    above = onehot << 1;
+    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
+      above = above | (above << shift);
     end
   end
 
-  // Two priority encoders, at and above the pointer and over everything
-  sf_host_first #(
-      .N(N)
-  ) u_upper (
-      .req_i  (upper),
-      .valid_o(upper_valid),
-      .idx_o  (upper_idx)
-  );
-
-  sf_host_first #(
-      .N(N)
-  ) u_any (
-      .req_i  (req_i),
-      .valid_o(any_valid),
-      .idx_o  (any_idx)
-  );
-
-  assign valid_o = any_valid;
-  assign idx_o   = upper_valid ? upper_idx : any_idx;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ptr_q <= '0;
+      start_q <= '1;
     end else if (advance_i && valid_o) begin
-      ptr_q <= idx_o + 1'b1;
+      start_q <= above;
     end
   end
 

@@ -1,8 +1,9 @@
-// R channel of one port: a landing register and a two-line output stage.
+// R channel of one port: a landing register and a three-line output stage.
 // A read moved out of the return queue lands one cycle later, with its line taken from the
 // return buffer read data of its group, and leaves as beats. A line that lands on an empty output
 // stage is offered on R in its landing cycle, straight from the buffer. Credits count moved lines
-// until their last beat, and a last beat accepted in this cycle frees its credit at once.
+// until their last beat and come back a cycle after it. We hold three lines rather than two so
+// that this late return still leaves a port room to lose read-out arbitration without a bubble.
 `include "sf_assert.svh"
 
 module sf_host_rd_out
@@ -35,7 +36,16 @@ module sf_host_rd_out
     output logic [TableIdxWidth-1:0] free_entry_o
 );
 
-  localparam int unsigned Lines = 2;
+  localparam int unsigned Lines = 3;
+  localparam int unsigned PtrWidth = $clog2(Lines);
+  localparam int unsigned CountWidth = $clog2(Lines + 1);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  function automatic ptr_t ptr_next(input ptr_t ptr);
+    return (ptr == ptr_t'(Lines - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   typedef struct packed {
     logic [LineWidth-1:0]     data;
@@ -82,21 +92,21 @@ module sf_host_rd_out
   assign land_line.entry = land_entry_q;
 
   // Output stage
-  line_t [   Lines-1:0] line_q;
-  line_t                head;
-  logic                 rd_ptr_q;
-  logic                 wr_ptr_q;
-  logic  [         1:0] count_q;
-  logic  [         1:0] credits_q;
-  logic  [LenWidth-1:0] beat_q;
-  logic                 beat_done;
-  logic                 pop;
+  line_t  [   Lines-1:0] line_q;
+  line_t                 head;
+  ptr_t                  rd_ptr_q;
+  ptr_t                  wr_ptr_q;
+  count_t                count_q;
+  count_t                credits_q;
+  logic   [LenWidth-1:0] beat_q;
+  logic                  beat_done;
+  logic                  pop;
 
   assign head      = (count_q == '0) ? land_line : line_q[rd_ptr_q];
   assign rvalid_o  = (count_q != '0) || land_valid_q;
   assign beat_done = rvalid_o && rready_i;
   assign pop       = beat_done && (beat_q == head.len);
-  assign credit_o  = (credits_q < 2'(Lines)) || pop;
+  assign credit_o  = credits_q < count_t'(Lines);
 
   // The landing line is stored even when its first beat goes out at once
   always_ff @(posedge clk_i) begin
@@ -107,23 +117,23 @@ module sf_host_rd_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q  <= 1'b0;
-      wr_ptr_q  <= 1'b0;
+      rd_ptr_q  <= '0;
+      wr_ptr_q  <= '0;
       count_q   <= '0;
       credits_q <= '0;
       beat_q    <= '0;
     end else begin
       if (land_valid_q) begin
-        wr_ptr_q <= !wr_ptr_q;
+        wr_ptr_q <= ptr_next(wr_ptr_q);
       end
       if (pop) begin
-        rd_ptr_q <= !rd_ptr_q;
+        rd_ptr_q <= ptr_next(rd_ptr_q);
         beat_q   <= '0;
       end else if (beat_done) begin
         beat_q <= beat_q + 1'b1;
       end
-      count_q   <= count_q + 2'(land_valid_q) - 2'(pop);
-      credits_q <= credits_q + 2'(move_i) - 2'(pop);
+      count_q   <= count_q + count_t'(land_valid_q) - count_t'(pop);
+      credits_q <= credits_q + count_t'(move_i) - count_t'(pop);
     end
   end
 
@@ -137,9 +147,8 @@ module sf_host_rd_out
   assign free_entry_o = head.entry;
 
   `SF_ASSERT_NEVER(MoveWithoutCredit, move_i && !credit_o, clk_i, rst_ni)
-  `SF_ASSERT(CreditsInRange, credits_q <= 2'(Lines), clk_i, rst_ni)
   `SF_ASSERT(CountInRange, count_q <= credits_q, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(LandOnFull, land_valid_q && (count_q == 2'(Lines)) && !pop, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(LandOnFull, land_valid_q && (count_q == count_t'(Lines)) && !pop, clk_i, rst_ni)
   `SF_ASSERT(RHeld, rvalid_o && !rready_i |=> rvalid_o && $stable(rid_o) && $stable(rdata_o)
                     && $stable(rresp_o) && $stable(rlast_o), clk_i, rst_ni)
   `SF_ASSERT_KNOWN(RValidKnown, rvalid_o, clk_i, rst_ni)

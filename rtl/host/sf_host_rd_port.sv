@@ -129,6 +129,7 @@ module sf_host_rd_port
   ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .lookup_id_i   (arid_i),
       .insert_valid_i(map_valid),
       .insert_id_i   (map_meta.id),
       .insert_group_i(map_group),

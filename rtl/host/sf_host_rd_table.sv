@@ -15,7 +15,8 @@ module sf_host_rd_table
     input logic clk_i,
     input logic rst_ni,
 
-    // New read from the decoder
+    // AR ID in its handshake cycle, and the decoded read a cycle later
+    input logic       [ IdWidth-1:0] lookup_id_i,
     input logic                      insert_valid_i,
     input logic       [ IdWidth-1:0] insert_id_i,
     input logic                      insert_group_i,
@@ -116,26 +117,83 @@ module sf_host_rd_table
       .free_o         (entry_free)
   );
 
-  // Tail lookup by ID
+  // Tail lookup by ID, one cycle ahead of the insert while the address is decoded. The tails
+  // then move by the insert and the free of this cycle, which we apply to the registered hits.
+  logic [Depth-1:0] id_match;
+  logic [Depth-1:0] freed;
+  logic [Depth-1:0] cand_onehot;
+  logic             same_id;
+  logic [Depth-1:0] dtail_hit_d, dtail_hit_q;
+  logic [Depth-1:0] rtail_hit_d, rtail_hit_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      id_match[i]    = id_q[i] == lookup_id_i;
+      freed[i]       = free_valid_i && (free_entry_i == IdxWidth'(i));
+      cand_onehot[i] = cand_entry == IdxWidth'(i);
+    end
+    same_id     = insert_valid_i && (insert_id_i == lookup_id_i);
+    dtail_hit_d = valid_q & dtail_q & id_match & ~freed;
+    rtail_hit_d = valid_q & rtail_q & id_match & ~freed;
+    if (same_id && !insert_err_i) begin
+      dtail_hit_d = cand_onehot;
+    end
+    if (same_id) begin
+      rtail_hit_d = cand_onehot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dtail_hit_q <= '0;
+      rtail_hit_q <= '0;
+    end else begin
+      dtail_hit_q <= dtail_hit_d;
+      rtail_hit_q <= rtail_hit_d;
+    end
+  end
+
+  function automatic logic [IdxWidth-1:0] encode(input logic [Depth-1:0] onehot);
+    logic [IdxWidth-1:0] idx;
+    for (int unsigned b = 0; b < IdxWidth; b++) begin
+      logic [Depth-1:0] bit_set;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        bit_set[i] = ((i >> b) & 1) != 0;
+      end
+      idx[b] = |(onehot & bit_set);
+    end
+    return idx;
+  endfunction
+
+  // Direct lookup, for the check of the registered one only
+  function automatic logic [Depth-1:0] tails_of(input logic [Depth-1:0] tail,
+                                                input logic [IdWidth-1:0] id);
+    logic [Depth-1:0] hit;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      hit[i] = valid_q[i] && tail[i] && (id_q[i] == id);
+    end
+    return hit;
+  endfunction
+
   logic [   Depth-1:0] dtail_hit;
   logic [   Depth-1:0] rtail_hit;
   logic                dtail_found;
   logic                rtail_found;
   logic [IdxWidth-1:0] dtail_idx;
   logic [IdxWidth-1:0] rtail_idx;
+  logic                dtail_offered;
+  logic                dtail_granted;
+  logic                rtail_rsel;
 
-  always_comb begin
-    dtail_idx = '0;
-    rtail_idx = '0;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      dtail_hit[i] = valid_q[i] && dtail_q[i] && (id_q[i] == insert_id_i);
-      rtail_hit[i] = valid_q[i] && rtail_q[i] && (id_q[i] == insert_id_i);
-      dtail_idx |= dtail_hit[i] ? IdxWidth'(i) : '0;
-      rtail_idx |= rtail_hit[i] ? IdxWidth'(i) : '0;
-    end
-    dtail_found = |dtail_hit;
-    rtail_found = |rtail_hit;
-  end
+  assign dtail_hit     = dtail_hit_q;
+  assign rtail_hit     = rtail_hit_q;
+  assign dtail_found   = |dtail_hit;
+  assign rtail_found   = |rtail_hit;
+  assign dtail_idx     = encode(dtail_hit);
+  assign rtail_idx     = encode(rtail_hit);
+  assign dtail_offered = |(dtail_hit & offered_q);
+  assign dtail_granted = |(dtail_hit & granted_q);
+  assign rtail_rsel    = |(rtail_hit & rsel_q);
 
   // Dispatch picks, one per group. A new read whose dispatch predecessor already holds a slot
   // goes straight into a free offer register when the pick has nothing else for that group.
@@ -147,7 +205,7 @@ module sf_host_rd_table
   logic                               insert_free;
   logic [NumGroups-1:0]               insert_load;
 
-  assign insert_free = insert_valid_i && !insert_err_i && (!dtail_found || granted_q[dtail_idx]);
+  assign insert_free = insert_valid_i && !insert_err_i && (!dtail_found || dtail_granted);
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_disp
     assign disp_req[g] = valid_q & ~err_q & ~offered_q & ~wait_q & ((g == 0) ? ~group_q : group_q);
@@ -325,22 +383,26 @@ module sf_host_rd_table
         offered_d[cand_entry] = |insert_load;
         granted_d[cand_entry] = 1'b0;
         ready_d[cand_entry]   = 1'b0;
-        wait_d[cand_entry]    = dtail_found && !offered_q[dtail_idx] && !insert_offered_now;
-        hold_d[cand_entry]    = dtail_found && !granted_q[dtail_idx] && !insert_granted_now;
+        wait_d[cand_entry]    = dtail_found && !dtail_offered && !insert_offered_now;
+        hold_d[cand_entry]    = dtail_found && !dtail_granted && !insert_granted_now;
         dtail_d[cand_entry]   = 1'b1;
-        if (dtail_found) begin
-          dnext_valid_d[dtail_idx] = 1'b1;
-          dnext_d[dtail_idx]       = cand_entry;
-          dtail_d[dtail_idx]       = 1'b0;
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (dtail_hit[i]) begin
+            dnext_valid_d[i] = 1'b1;
+            dnext_d[i]       = cand_entry;
+            dtail_d[i]       = 1'b0;
+          end
         end
       end
 
-      rwait_d[cand_entry] = rtail_found && !rsel_q[rtail_idx] && !insert_rsel_now;
+      rwait_d[cand_entry] = rtail_found && !rtail_rsel && !insert_rsel_now;
       rtail_d[cand_entry] = 1'b1;
-      if (rtail_found) begin
-        rnext_valid_d[rtail_idx] = 1'b1;
-        rnext_d[rtail_idx]       = cand_entry;
-        rtail_d[rtail_idx]       = 1'b0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (rtail_hit[i]) begin
+          rnext_valid_d[i] = 1'b1;
+          rnext_d[i]       = cand_entry;
+          rtail_d[i]       = 1'b0;
+        end
       end
     end
   end
@@ -495,6 +557,10 @@ module sf_host_rd_table
   `SF_ASSERT_NEVER(FreeListValid, (entry_free & valid_q) != '0, clk_i, rst_ni)
   `SF_ASSERT_NEVER(FreeInvalid, free_valid_i && !valid_q[free_entry_i], clk_i, rst_ni)
   `SF_ASSERT_NEVER(FreeNotReturned, free_valid_i && !rsel_q[free_entry_i], clk_i, rst_ni)
+  `SF_ASSERT(DispatchTailLookup, !insert_valid_i || dtail_hit == tails_of(dtail_q, insert_id_i),
+             clk_i, rst_ni)
+  `SF_ASSERT(ReturnTailLookup, !insert_valid_i || rtail_hit == tails_of(rtail_q, insert_id_i),
+             clk_i, rst_ni)
   `SF_ASSERT(DispatchTailUnique, $onehot0(dtail_hit), clk_i, rst_ni)
   `SF_ASSERT(ReturnTailUnique, $onehot0(rtail_hit), clk_i, rst_ni)
   `SF_ASSERT_NEVER(MoveEmpty, move_i && (queue_count_q == '0), clk_i, rst_ni)

@@ -24,8 +24,7 @@ module sf_issue_power
     output logic                                      stop_o,
     output logic     [NumGroups-1:0]                  send_o,
     output phy_row_t                                  send_cmd_o,
-    output logic     [NumGroups-1:0][NumChannels-1:0] row_mask_o,
-    output logic                                      busy_o
+    output logic     [NumGroups-1:0][NumChannels-1:0] row_mask_o
 );
 
   typedef enum logic [1:0] {
@@ -55,6 +54,9 @@ module sf_issue_power
   logic     [NumChannels-1:0] alerted_d;
   logic     [  NumGroups-1:0] send_q;
   logic     [NumChannels-1:0] mask_q;
+  logic     [  NumGroups-1:0] issue_busy_q;
+  logic     [  NumGroups-1:0] retry_busy_q;
+  logic                       stop_q;
 
   logic     [NumChannels-1:0] live_alert;
   logic     [  NumGroups-1:0] wanted;
@@ -66,8 +68,11 @@ module sf_issue_power
   logic                       send;
   count_t                     after_cycles;
 
+  // The issue stage flags arrive late in the cycle, so we count from their registered copies.
+  // A command can still enter the issue stage in the first cycle of a stop, which is why the
+  // send also waits for the stop to have been up a cycle.
   assign live_alert = alert_i & ~killed_i;
-  assign activity   = (issue_busy_i != '0) || (live_alert != '0) || (retry_busy_i != '0);
+  assign activity   = (issue_busy_q != '0) || (live_alert != '0) || (retry_busy_q != '0);
 
   always_comb begin
     for (int unsigned g = 0; g < NumGroups; g++) begin
@@ -93,7 +98,7 @@ module sf_issue_power
 
   assign choose     = resend_q || (wanted != '0);
   assign send_group = resend_q ? group_q : chosen;
-  assign send       = (state_q == PwQuiet) && quiet && choose;
+  assign send       = (state_q == PwQuiet) && stop_q && quiet && choose;
 
   // Sequence
   always_comb begin
@@ -111,7 +116,7 @@ module sf_issue_power
 
     case (state_q)
       PwIdle: begin
-        if (wanted != '0 && retry_busy_i == '0) begin
+        if (wanted != '0 && retry_busy_q == '0) begin
           state_d = PwQuiet;
         end
       end
@@ -144,7 +149,7 @@ module sf_issue_power
         // The retry started by the alert returns nothing but our command and closes the awake
         // ranks. We resend once it is over and the alert has gone.
         alerted_d = alerted_q & ~killed_i;
-        if (retry_busy_i == '0 && live_alert == '0) begin
+        if (retry_busy_q == '0 && live_alert == '0) begin
           count_d  = '0;
           resend_d = alerted_d != '0;
           state_d  = (alerted_d != '0) ? PwQuiet : PwIdle;
@@ -165,15 +170,21 @@ module sf_issue_power
       alerted_q    <= '0;
       send_q       <= '0;
       mask_q       <= '0;
+      issue_busy_q <= '0;
+      retry_busy_q <= '0;
+      stop_q       <= 1'b0;
     end else begin
-      state_q   <= state_d;
-      count_q   <= count_d;
-      group_q   <= group_d;
-      cmd_q     <= cmd_d;
-      resend_q  <= resend_d;
-      alerted_q <= alerted_d;
-      send_q    <= send_o;
-      mask_q    <= resend_q ? alerted_q : '1;
+      state_q      <= state_d;
+      count_q      <= count_d;
+      group_q      <= group_d;
+      cmd_q        <= cmd_d;
+      resend_q     <= resend_d;
+      alerted_q    <= alerted_d;
+      send_q       <= send_o;
+      mask_q       <= resend_q ? alerted_q : '1;
+      issue_busy_q <= issue_busy_i;
+      retry_busy_q <= retry_busy_i;
+      stop_q       <= stop_o;
       if (send && !resend_q) begin
         last_group_q <= chosen;
       end
@@ -193,7 +204,6 @@ module sf_issue_power
 
   assign send_cmd_o = resend_q ? cmd_q : want_i[chosen];
   assign stop_o     = (state_q != PwIdle);
-  assign busy_o     = (state_q != PwIdle);
 
   `SF_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
   `SF_ASSERT(OneSend, $onehot0(send_o), clk_i, rst_ni)
@@ -201,6 +211,7 @@ module sf_issue_power
                    rst_ni)
   `SF_ASSERT_NEVER(CommandInAfterWindow,
                    (state_q == PwAfter) && (count_q != '0) && (issue_busy_i != '0), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(CommandBesideSend, send_o != '0 && issue_busy_i != '0, clk_i, rst_ni)
   `SF_ASSERT_NEVER(EmptyResend, send_o != '0 && resend_q && (alerted_q == '0), clk_i, rst_ni)
   `SF_COVER(PowerSent, send_o != '0, clk_i, rst_ni)
   `SF_COVER(PowerResent, send_o != '0 && resend_q, clk_i, rst_ni)

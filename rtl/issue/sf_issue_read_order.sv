@@ -137,7 +137,7 @@ module sf_issue_read_order
   assign start_pos = ~(s1_read_q.stamp[LineIdxWidth-1:0] - 1'b1);
   assign start_mask = {LineSlots{1'b1}} << start_pos;
 
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(LineSlots)
   ) u_first (
       .req_i       (reversed),

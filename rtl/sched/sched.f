@@ -1,5 +1,4 @@
 ${SF_ROOT}/rtl/sched/sf_sched_pkg.sv
-${SF_ROOT}/rtl/sched/sf_sched_ffs.sv
 ${SF_ROOT}/rtl/sched/sf_sched_queue.sv
 ${SF_ROOT}/rtl/sched/sf_sched_bank.sv
 ${SF_ROOT}/rtl/sched/sf_sched_rank.sv

@@ -170,7 +170,6 @@ module sf_top
   logic [NumGroups-1:0]                 issue_busy;
   logic [NumGroups-1:0]                 retry_busy;
   logic [NumChannels-1:0]               chan_killed;
-  logic                                 power_busy;
   logic [NumGroups-1:0]                 mrr_valid;
   logic [NumGroups-1:0][NumChannels-1:0][7:0] mrr_data;
   logic                                 join_req;
@@ -239,7 +238,7 @@ module sf_top
     end
   end
 
-  assign group_idle = sched_idle & issue_idle & align_idle & {NumGroups{!power_busy}};
+  assign group_idle = sched_idle & issue_idle & align_idle & {NumGroups{!power_stop}};
 
   // Registers
   sf_csr u_csr (
@@ -554,8 +553,7 @@ module sf_top
     .stop_o         (power_stop),
     .send_o         (power_send),
     .send_cmd_o     (power_cmd),
-    .row_mask_o     (power_row_mask),
-    .busy_o         (power_busy)
+    .row_mask_o     (power_row_mask)
   );
 
   // RAS

@@ -17,7 +17,6 @@ module tb_issue_power;
   logic     [  NumGroups-1:0]                 send;
   phy_row_t                                   send_cmd;
   logic     [  NumGroups-1:0][NumChannels-1:0] row_mask;
-  logic                                       busy;
 
   sf_issue_power u_power (
       .clk_i         (clk),
@@ -31,8 +30,7 @@ module tb_issue_power;
       .stop_o        (stop),
       .send_o        (send),
       .send_cmd_o    (send_cmd),
-      .row_mask_o    (row_mask),
-      .busy_o        (busy)
+      .row_mask_o    (row_mask)
   );
 
   // Scheduler stand-in: traffic until two cycles after the stop, and each send enters the issue
@@ -104,11 +102,11 @@ module tb_issue_power;
   task automatic wait_idle(input int unsigned limit);
     int unsigned waited;
     waited = 0;
-    while (busy && waited < limit) begin
+    while (stop && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    check(!busy, "gate stays busy");
+    check(!stop, "gate stays busy");
   endtask
 
   // The retry the alert starts in the issue stage

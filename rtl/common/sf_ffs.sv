@@ -1,5 +1,6 @@
-// Find-first-set with a rotating start, built on log-depth prefix ORs
-module sf_sched_ffs #(
+// Find-first-set with a rotating start, built on log-depth prefix ORs.
+// With start_mask_i tied to zero it is a plain lowest-bit search and the masked half is dropped.
+module sf_ffs #(
     parameter int unsigned N = 8,
     localparam int unsigned IdxWidth = (N > 1) ? $clog2(N) : 1
 ) (
@@ -29,14 +30,18 @@ module sf_sched_ffs #(
   assign valid_o     = |req_i;
   assign onehot_o    = (|upper) ? upper_first : any_first;
 
-  // Encode
-  always_comb begin
-    idx_o = '0;
+  // Encode as one OR tree per index bit
+  function automatic logic [N-1:0] bit_set(input int unsigned position);
+    logic [N-1:0] mask;
     for (int unsigned i = 0; i < N; i++) begin
-      if (onehot_o[i]) begin
-        idx_o = idx_o | IdxWidth'(i);
-      end
+      mask[i] = ((i >> position) & 1) != 0;
     end
+    return mask;
+  endfunction
+
+  for (genvar b = 0; b < IdxWidth; b++) begin : g_idx
+    localparam logic [N-1:0] BitSet = bit_set(b);
+    assign idx_o[b] = |(onehot_o & BitSet);
   end
 
 endmodule
