@@ -93,6 +93,18 @@ module sf_sched
     end
   end
 
+  // Timing set registered on entry, off the CSR's path into the bank timers and the pick. The
+  // active set changes only while both groups are quiesced, and the quiesce ends two cycles
+  // after the copy, so the register always holds the set in force when a command can issue.
+  timing_cfg_t timing_cfg_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_cfg_q <= '0;
+    end else begin
+      timing_cfg_q <= timing_cfg_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Acceptance
   // ---------------------------------------------------------------------------
@@ -134,7 +146,7 @@ module sf_sched
   end
   assign rd_free = ~rd_valid[ReadQueueDepth-1:0] & ~rd_reserved;
 
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(ReadQueueDepth)
   ) u_rd_free (
       .req_i       (rd_free),
@@ -275,7 +287,7 @@ module sf_sched
   sf_sched_bank u_bank (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .timing_cfg_i  (timing_cfg_i),
+      .timing_cfg_i  (timing_cfg_q),
       .col_pick_i    (col_q),
       .row_pick_i    (row_q),
       .banks_closed_i(banks_closed_i),
@@ -801,7 +813,7 @@ module sf_sched
   sf_sched_pick u_pick (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .timing_cfg_i  (timing_cfg_i),
+      .timing_cfg_i  (timing_cfg_q),
       .page_policy_i (sched_cfg_i.page_policy),
       .enable_i      (pick_enable),
       .bank_enable_i (!quiesce_req_i),

@@ -83,7 +83,7 @@ module sf_sched_maint
 
   assign free = ~busy_q;
 
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(MaintDepth)
   ) u_free (
       .req_i       (free),
@@ -118,7 +118,7 @@ module sf_sched_maint
   logic [ MaintDepth-1:0] done_onehot;
   logic [MdbIdxWidth-1:0] done_slot;
 
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(MaintDepth)
   ) u_done (
       .req_i       (done_q),
@@ -247,6 +247,41 @@ module sf_sched_maint
       .raddr_i(mdb_rd_slot_i),
       .rdata_o(mdb_rd_data_o)
   );
+
+`ifndef SYNTHESIS
+  // Host writes to a step's line after its read, tracked apart from the dirty flags
+  logic [MaintDepth-1:0] read_queued_q;
+  logic [MaintDepth-1:0] newer_write_q;
+  logic [MaintDepth-1:0] newer_write;
+
+  for (genvar k = 0; k < MaintDepth; k++) begin : g_newer
+    assign newer_write[k] = newer_write_q[k] || (read_queued_q[k] && host_wr_valid_i
+                                                 && host_wr_addr_i == addr_q[k]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_queued_q <= '0;
+      newer_write_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < MaintDepth; k++) begin
+        if (accept_valid_o && free_onehot[k]) begin
+          read_queued_q[k] <= 1'b0;
+          newer_write_q[k] <= 1'b0;
+        end else begin
+          read_queued_q[k] <= read_queued_q[k]
+                              || (read_alloc_valid_i && read_alloc_slot_i == MdbIdxWidth'(k));
+          newer_write_q[k] <= newer_write[k];
+        end
+      end
+    end
+  end
+
+  `SF_ASSERT_NEVER(WritebackOverHostWrite, wb_valid_o && !wb_drop_o && newer_write[wb_slot_q],
+                   clk_i, rst_ni)
+  `SF_ASSERT_NEVER(CleanWritebackDropped,
+                   wb_valid_o && wb_drop_o && !wb_skip && !newer_write[wb_slot_q], clk_i, rst_ni)
+`endif
 
   `SF_ASSERT_NEVER(DataForIdleStep, mdb_wr_valid_i && !busy_q[mdb_wr_slot_i], clk_i, rst_ni)
   `SF_ASSERT_NEVER(DataTwice, wb_valid_q && !conflict_q[wb_slot_q], clk_i, rst_ni)

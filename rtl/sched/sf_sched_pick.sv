@@ -323,7 +323,7 @@ module sf_sched_pick
   logic [WrIdxWidth-1:0] wr_row_all_idx;
   logic [WrIdxWidth-1:0] wr_row_old_idx;
 
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumRdEntries)
   ) u_rd_col_pri (
       .req_i       (rd_col_pri),
@@ -332,7 +332,7 @@ module sf_sched_pick
       .onehot_o    (rd_col_pri_oh),
       .idx_o       (rd_col_pri_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumRdEntries)
   ) u_rd_col_all (
       .req_i       (rd_col_all),
@@ -341,7 +341,7 @@ module sf_sched_pick
       .onehot_o    (rd_col_all_oh),
       .idx_o       (rd_col_all_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumRdEntries)
   ) u_rd_row_old (
       .req_i       (rd_row_old),
@@ -350,7 +350,7 @@ module sf_sched_pick
       .onehot_o    (rd_row_old_oh),
       .idx_o       (rd_row_old_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumRdEntries)
   ) u_rd_row_pri (
       .req_i       (rd_row_pri),
@@ -359,7 +359,7 @@ module sf_sched_pick
       .onehot_o    (rd_row_pri_oh),
       .idx_o       (rd_row_pri_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumRdEntries)
   ) u_rd_row_all (
       .req_i       (rd_row_all),
@@ -368,7 +368,7 @@ module sf_sched_pick
       .onehot_o    (rd_row_all_oh),
       .idx_o       (rd_row_all_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumWrEntries)
   ) u_wr_col_pri (
       .req_i       (wr_col_pri),
@@ -377,7 +377,7 @@ module sf_sched_pick
       .onehot_o    (wr_col_pri_oh),
       .idx_o       (wr_col_pri_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumWrEntries)
   ) u_wr_col_all (
       .req_i       (wr_col_all),
@@ -386,7 +386,7 @@ module sf_sched_pick
       .onehot_o    (wr_col_all_oh),
       .idx_o       (wr_col_all_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumWrEntries)
   ) u_wr_row_old (
       .req_i       (wr_row_old),
@@ -395,7 +395,7 @@ module sf_sched_pick
       .onehot_o    (wr_row_old_oh),
       .idx_o       (wr_row_old_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumWrEntries)
   ) u_wr_row_pri (
       .req_i       (wr_row_pri),
@@ -404,7 +404,7 @@ module sf_sched_pick
       .onehot_o    (wr_row_pri_oh),
       .idx_o       (wr_row_pri_idx)
   );
-  sf_sched_ffs #(
+  sf_ffs #(
       .N(NumWrEntries)
   ) u_wr_row_all (
       .req_i       (wr_row_all),
@@ -445,39 +445,64 @@ module sf_sched_pick
   assign wr_row_oh = wr_row_old_v ? wr_row_old_oh : wr_row_pri_v ? wr_row_pri_oh : wr_row_all_oh;
   assign wr_row_idx     = wr_row_old_v ? wr_row_old_idx : wr_row_pri_v ? wr_row_pri_idx : wr_row_all_idx;
 
-  // Winning entry fields, selected with the one-hot vectors
+  // Winning entry fields, selected with the one-hot vectors. The entry fields are transposed so
+  // that each output bit is one reduction, which synthesis builds as an OR tree rather than a
+  // chain through every entry.
+  logic [DramAddrWidth-1:0][NumRdEntries-1:0] rd_addr_column;
+  logic [DramAddrWidth-1:0][NumWrEntries-1:0] wr_addr_column;
+  logic [    SlotWidth-1:0][NumRdEntries-1:0] rd_slot_column;
+  logic [    SlotWidth-1:0][NumWrEntries-1:0] wr_slot_column;
+
+  for (genvar e = 0; e < NumRdEntries; e++) begin : g_rd_column
+    addr_bits_t addr_bits;
+    assign addr_bits = addr_bits_t'(rd_addr_i[e]);
+    for (genvar b = 0; b < DramAddrWidth; b++) begin : g_addr
+      assign rd_addr_column[b][e] = addr_bits[b];
+    end
+    for (genvar b = 0; b < SlotWidth; b++) begin : g_slot
+      assign rd_slot_column[b][e] = rd_slot_i[e][b];
+    end
+  end
+
+  for (genvar e = 0; e < NumWrEntries; e++) begin : g_wr_column
+    addr_bits_t addr_bits;
+    assign addr_bits = addr_bits_t'(wr_addr_i[e]);
+    for (genvar b = 0; b < DramAddrWidth; b++) begin : g_addr
+      assign wr_addr_column[b][e] = addr_bits[b];
+    end
+    for (genvar b = 0; b < SlotWidth; b++) begin : g_slot
+      assign wr_slot_column[b][e] = wr_slot_i[e][b];
+    end
+  end
+
   function automatic dram_addr_t rd_field(input logic [NumRdEntries-1:0] onehot);
     addr_bits_t value;
-    value = '0;
-    for (int unsigned e = 0; e < NumRdEntries; e++) begin
-      value = value | (addr_bits_t'(rd_addr_i[e]) & {DramAddrWidth{onehot[e]}});
+    for (int unsigned b = 0; b < DramAddrWidth; b++) begin
+      value[b] = |(rd_addr_column[b] & onehot);
     end
     return dram_addr_t'(value);
   endfunction
 
   function automatic dram_addr_t wr_field(input logic [NumWrEntries-1:0] onehot);
     addr_bits_t value;
-    value = '0;
-    for (int unsigned e = 0; e < NumWrEntries; e++) begin
-      value = value | (addr_bits_t'(wr_addr_i[e]) & {DramAddrWidth{onehot[e]}});
+    for (int unsigned b = 0; b < DramAddrWidth; b++) begin
+      value[b] = |(wr_addr_column[b] & onehot);
     end
     return dram_addr_t'(value);
   endfunction
 
   function automatic logic [SlotWidth-1:0] rd_slot_sel(input logic [NumRdEntries-1:0] onehot);
     logic [SlotWidth-1:0] value;
-    value = '0;
-    for (int unsigned e = 0; e < NumRdEntries; e++) begin
-      value = value | (rd_slot_i[e] & {SlotWidth{onehot[e]}});
+    for (int unsigned b = 0; b < SlotWidth; b++) begin
+      value[b] = |(rd_slot_column[b] & onehot);
     end
     return value;
   endfunction
 
   function automatic logic [SlotWidth-1:0] wr_slot_sel(input logic [NumWrEntries-1:0] onehot);
     logic [SlotWidth-1:0] value;
-    value = '0;
-    for (int unsigned e = 0; e < NumWrEntries; e++) begin
-      value = value | (wr_slot_i[e] & {SlotWidth{onehot[e]}});
+    for (int unsigned b = 0; b < SlotWidth; b++) begin
+      value[b] = |(wr_slot_column[b] & onehot);
     end
     return value;
   endfunction
@@ -543,8 +568,7 @@ module sf_sched_pick
   // The enqueue stage has no row candidates of its own, so it never moves the rotation
   always_comb begin
     fresh_row          = '0;
-    fresh_row.valid    = fresh_act_i && row_allowed && !write_mode_i
-                      && row_clear(fresh_addr_i, 1'b1);
+    fresh_row.valid    = fresh_act_i && row_allowed && row_clear(fresh_addr_i, 1'b1);
     fresh_row.idx      = fresh_idx_i;
     fresh_row.cmd.op   = ROW_ACT;
     fresh_row.cmd.rank = fresh_addr_i.rank;

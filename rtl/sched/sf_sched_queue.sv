@@ -254,6 +254,20 @@ module sf_sched_queue
   assign hit_elig = elig & hit_q;
   assign hit_pend = pend & hit_q;
 
+  // Maintenance entries sit above the host entries, and their rate is already capped by the
+  // walk's token bucket and the scrub interval. They go first in their bank and count as over
+  // the age cap, because a step that waits its turn behind a full queue holds its maintenance
+  // slot for hundreds of cycles and the walk falls far short of its share.
+  localparam int unsigned HostDepth = N - MaintDepth;
+
+  logic [N-1:0] maint;
+  logic [N-1:0] maint_elig;
+
+  for (genvar e = 0; e < N; e++) begin : g_maint
+    assign maint[e] = e >= HostDepth;
+  end
+  assign maint_elig = elig & maint;
+
   // Other entries of the same bank: the older ones are row e of the matrix, the younger ones
   // its column e. Stale bits of retired entries are masked by the valid bit in every use.
   logic [N-1:0] same_bank[N];
@@ -269,13 +283,15 @@ module sf_sched_queue
     logic older_elig;
     logic bank_hit;
     logic bank_over;
+    logic bank_maint;
     logic oldest_hit;
     logic oldest;
+    logic oldest_maint;
     logic cand_col;
     logic cand_row;
     logic open;
 
-    assign old_enough     = age_q[e] >= age_cap_i;
+    assign old_enough     = age_q[e] >= age_cap_i || maint[e];
     assign over[e]        = elig[e] && old_enough;
 
     assign older_hit      = |(hit_elig & older_q[e]);
@@ -284,10 +300,22 @@ module sf_sched_queue
     assign bank_over      = over[e] || |(over & same_bank[e]);
     assign oldest_hit     = hit_elig[e] && !older_hit;
     assign oldest         = elig[e] && !older_elig;
+    assign bank_maint     = maint_elig[e] || |(maint_elig & same_bank[e]);
+    assign oldest_maint   = maint_elig[e] && !(|(maint_elig & older_q[e]));
 
-    // An over-age request in the bank overrides row-hit first
-    assign cand_col       = bank_over ? (oldest && hit_elig[e]) : oldest_hit;
-    assign cand_row       = oldest && !hit_elig[e] && (bank_over || !bank_hit);
+    // A maintenance entry in the bank goes first, then an over-age request, then row hits
+    always_comb begin
+      if (bank_maint) begin
+        cand_col = oldest_maint && hit_elig[e];
+        cand_row = oldest_maint && !hit_elig[e];
+      end else if (bank_over) begin
+        cand_col = oldest && hit_elig[e];
+        cand_row = oldest && !hit_elig[e];
+      end else begin
+        cand_col = oldest_hit;
+        cand_row = oldest && !hit_elig[e] && !bank_hit;
+      end
+    end
     assign open           = bank_open_i[bank[e]];
 
     assign col_ready_d[e] = cand_col && col_ok_i[bank[e]];
