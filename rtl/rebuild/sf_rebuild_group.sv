@@ -34,7 +34,9 @@ module sf_rebuild_group
     output logic      [31:0] position_o
 );
 
-  localparam int unsigned WindowDepth = 32;
+  // The watermark waits for the slowest step in flight, so the window holds the steps that
+  // completed behind it. 64 lines cover a 256-cycle spread between steps at a share of 64.
+  localparam int unsigned WindowDepth = 64;
   localparam int unsigned WindowSlotWidth = $clog2(WindowDepth);
   localparam int unsigned CountWidth = $clog2(WindowDepth + 1);
   localparam int unsigned TokenWidth = 14;

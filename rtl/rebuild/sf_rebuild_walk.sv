@@ -97,8 +97,7 @@ module sf_rebuild_walk
     others = ~(NumChannels'(1'b1) << rebuild_cfg_i.rebuild_chan);
     start_ok = rebuild_cfg_i.rebuild_start && rebuild_cfg_i.rebuild_chan < 3'(NumChannels)
             && chan_state_i[rebuild_cfg_i.rebuild_chan] == CH_KILLED
-            && (healthy & others) == others && !player_busy_i && &drained
-            && (phase_q == PhaseIdle || phase_q == PhaseStopped);
+            && (healthy & others) == others && !player_busy_i && !busy_o;
   end
 
   // Sequencer
@@ -213,7 +212,7 @@ module sf_rebuild_walk
   assign join_req_o       = phase_q inside {PhaseQuiesce, PhaseRejoin, PhaseRefresh};
   assign join_refresh_o   = phase_q == PhaseRefresh;
   assign walking          = phase_q == PhaseWalk && enable_i && own_state == CH_REBUILDING;
-  assign busy_o           = phase_q != PhaseIdle && phase_q != PhaseStopped;
+  assign busy_o           = (phase_q != PhaseIdle && phase_q != PhaseStopped) || !(&drained);
   assign done_o           = done_q;
 
   // Group walks
