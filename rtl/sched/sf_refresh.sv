@@ -50,6 +50,21 @@ module sf_refresh
   logic [2:0] num_ranks;
   assign num_ranks = 3'd1 << (32'(pop_cfg_i.two_dimms) + 32'(pop_cfg_i.two_ranks));
 
+  // Refresh starts with the first ENABLE after reset. Clearing ENABLE later only stops the host
+  // ports, so the DIMMs keep getting their refreshes and RFMs.
+  logic started_q;
+  logic running;
+
+  assign running = enable_i || started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (enable_i) begin
+      started_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Refresh owed per rank
   // ---------------------------------------------------------------------------
@@ -117,8 +132,8 @@ module sf_refresh
         end
       end
 
-      // Nothing is owed while disabled, absent or in self-refresh
-      if (!enable_i || rank_self_refresh_i[r] || r >= 32'(num_ranks)) begin
+      // Nothing is owed before the first ENABLE, or to a rank absent or in self-refresh
+      if (!running || rank_self_refresh_i[r] || r >= 32'(num_ranks)) begin
         timer_d[r]    = timing_cfg_i.refi;
         owed_d[r]     = '0;
         set_done_d[r] = '0;
@@ -230,34 +245,34 @@ module sf_refresh
   // ---------------------------------------------------------------------------
 
   // Refresh window per rank, counted in REFsb units as refreshes retire (a REFab counts one per
-  // bank index), so a rank's trackers clear when its DIMMs have received REF_WINDOW.REFS
-  // refreshes. A window of zero never ends.
-  logic [       MaxRanks-1:0][15:0] window_units_q;
-  logic [       MaxRanks-1:0][15:0] window_units_d;
-  logic [       MaxRanks-1:0]       window_end;
-  logic [               15:0]       window_size;
-  logic [NumFlatBanksRf-1:0]        window_clear;
-  logic [NumFlatBanksRf-1:0]        rfm_clear;
-  logic [NumFlatBanksRf-1:0]        hot;
+  // bank index). A refresh that a retry returns counts once, when its resend retires, although
+  // the DIMMs that had executed it get it twice. A window of zero never ends.
+  logic [      MaxRanks-1:0][15:0] window_units_q;
+  logic [      MaxRanks-1:0][15:0] window_units_d;
+  logic [      MaxRanks-1:0]       window_end;
+  logic [              15:0]       window_size;
+  logic [NumFlatBanksRf-1:0]       window_clear;
+  logic [NumFlatBanksRf-1:0]       rfm_clear;
+  logic [NumFlatBanksRf-1:0]       hot;
 
   assign window_size = 16'(refresh_cfg_i.window_refs) << pop_cfg_i.bank_log2;
 
   always_comb begin
     for (int unsigned r = 0; r < MaxRanks; r++) begin
-      logic [15:0] units;
+      logic [15:0] step;
       logic [15:0] sum;
 
-      units = '0;
+      step = '0;
       if (row_retire_i.rank == RankWidth'(r)) begin
         if (row_retire_i.op == ROW_REFAB) begin
-          units = 16'(banks);
+          step = 16'(banks);
         end else if (row_retire_i.op == ROW_REFSB) begin
-          units = 16'd1;
+          step = 16'd1;
         end
       end
-      sum = window_units_q[r] + units;
+      sum               = window_units_q[r] + step;
 
-      window_end[r]     = refresh_cfg_i.window_refs != '0 && units != '0 && sum >= window_size;
+      window_end[r]     = refresh_cfg_i.window_refs != '0 && step != '0 && sum >= window_size;
       window_units_d[r] = window_end[r] ? sum - window_size : sum;
     end
   end
@@ -271,7 +286,7 @@ module sf_refresh
   end
 
   for (genvar b = 0; b < NumFlatBanksRf; b++) begin : g_window_clear
-    assign window_clear[b] = window_end[unsigned'(b) >> (BgWidth + BankWidth)];
+    assign window_clear[b] = window_end[unsigned'(b)>>(BgWidth+BankWidth)];
   end
 
   for (genvar b = 0; b < NumFlatBanksRf; b++) begin : g_rfm_clear
@@ -308,7 +323,7 @@ module sf_refresh
       logic [BankWidth-1:0] rfm_bank;
       logic [BankWidth-1:0] next_bank;
 
-      active = enable_i && r < 32'(num_ranks) && !rank_self_refresh_i[r];
+      active = running && r < 32'(num_ranks) && !rank_self_refresh_i[r];
 
       next_bank = '0;
       for (int k = MaxBanks - 1; k >= 0; k--) begin
