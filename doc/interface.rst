@@ -596,7 +596,9 @@ Refresh and row hammer
 ======================
 
 Refresh runs per group and rank. Each rank owes one refresh per REFI cycles,
-counted from ``CTRL.ENABLE`` being set. In all-bank mode
+counted from the first time ``CTRL.ENABLE`` is set after reset. Clearing
+ENABLE later stops only the host ports, and refresh, RFM and the counters
+below carry on as before. In all-bank mode
 (``REF_CTRL.SAME_BANK = 0``) one refresh is one REFab. In same-bank mode (the
 default) one refresh is a set of REFsb commands that covers every bank index
 0 to ``2^BANK_LOG2 - 1`` exactly once, each REFsb refreshing its bank index in
@@ -659,7 +661,16 @@ count of their row.
 
 The DIMM model counts ACTs per row since the last RFM covering the row's bank
 or the last window boundary of its rank, whichever is later, and flags a row
-whose count passes ``HOT_ROW.THRESHOLD``.
+whose count passes ``HOT_ROW.THRESHOLD``. The window boundaries are the
+controller's. The model therefore counts a refresh toward the window in the
+cycle the refresh retires, and a refresh that a retry returns does not count
+on any channel, even on one that executed it. Its resend counts when it
+retires. For example, a REFsb dropped by channel 0 and executed by channel 1
+is returned and sent again, so channel 1 executes it twice. Counting both
+would put every later boundary of channel 1 one REFsb early, and ACTs that
+the controller counted in the old window would also count in the new one.
+An RFM executed twice needs no such care, because it only clears the DIMM's
+counts earlier than the controller's.
 
 Power-down and self-refresh
 ===========================
@@ -670,7 +681,8 @@ precharge power-down. It is sent PDX when a request for it arrives or a
 refresh falls due. Setting bit r of ``SCHED_SR.RANKS`` closes rank r's banks
 and sends SRE once no request for the rank is queued. Clearing the bit sends
 SRX. Requests to a rank in self-refresh wait until it leaves. No refresh is
-owed while a rank is in self-refresh.
+owed while a rank is in self-refresh. While ``CTRL.ENABLE`` is clear no PDE
+or SRE is sent, but PDX, SRX and refreshes are.
 
 Power-state commands (PDE, PDX, SRE, SRX) go out one at a time for both
 groups together. When either scheduler has one to send, both schedulers and
@@ -1055,6 +1067,13 @@ Writing HEALTHY is accepted only while ``CTRL.ENABLE`` is clear. Writes of
 ISOLATED or REBUILDING are ignored. A channel that has missed writes returns
 to service only through a rebuild.
 
+The alert of a KILLED channel is ignored, whatever killed it (retry limit,
+bucket, stuck alert or a ``CHAN_CMD`` write). It is taken again from the cycle
+in which the channel leaves KILLED, which for a rebuild is the start, when the
+channel becomes ISOLATED. An alert of the rebuilt channel during its init
+list, the join or the walk therefore starts a retry like the alert of any
+other channel, and counts toward its retry limit.
+
 Rebuild sequence
 ----------------
 
@@ -1062,11 +1081,11 @@ A rebuild of channel c runs as follows.
 
 1. Firmware loads the new DIMM's init list, sets ``INIT_LEN`` and
    ``REBUILD_CTRL`` and writes ``CTRL.REBUILD_START``. The start is ignored
-   unless c is KILLED, every other channel is HEALTHY, no rebuild or init
-   list is running and every walk step of an earlier, stopped rebuild has
-   completed. ``CTRL.INIT_START`` is ignored while a rebuild runs.
-   ``STATUS.REBUILD_BUSY`` is set from the start until the rebuild ends or
-   stops, and ``STATUS.REBUILD_DONE`` is cleared at the start.
+   unless c is KILLED, every other channel is HEALTHY, no init list is running
+   and ``STATUS.REBUILD_BUSY`` is clear. ``CTRL.INIT_START`` is ignored while
+   ``REBUILD_BUSY`` is set. ``REBUILD_BUSY`` is set from the start until the
+   rebuild ends, or until the last walk step of a stopped rebuild has
+   completed (see below), and ``STATUS.REBUILD_DONE`` is cleared at the start.
 2. sf_rebuild sets c ISOLATED, which clears c's marks in both groups and
    every rank, and then plays the init list to c alone (every entry's channel
    mask is replaced by c) while the other four channels carry traffic.
@@ -1140,8 +1159,12 @@ cycle within 5%. For example, SHARE 32 (25% of the data bus) gives one line
 every 8 cycles per group.
 
 A group holds at most 24 maintenance steps in flight, shared by the walk and
-scrub, and the walk keeps at most 32 of its own steps between the watermark
-and the next line to send.
+scrub, and the walk keeps at most 64 of its own steps between the watermark
+and the next line to send. The scheduler puts the read and the write-back of
+a maintenance step ahead of every host request of its bank and treats them as
+older than ``SCHED_CTRL.AGE_CAP``, because the rate of steps is already
+bounded by the bucket and by the scrub interval. A step therefore does not
+wait behind full host queues.
 
 Each group's maintenance port takes walk steps first. A scrub step is sent
 only in a cycle in which no walk step is waiting and no quiesce (timing
@@ -1152,10 +1175,13 @@ Stops, enable and reset
 -----------------------
 
 A rebuild stops when a channel other than c is killed, or when c leaves
-ISOLATED or REBUILDING other than by the sequence above. A stopped rebuild
-clears ``STATUS.REBUILD_BUSY`` with ``REBUILD_DONE`` clear, logs an
-``ERR_REBUILD`` entry with DEV 1 and sets ``IRQ_STATUS.REBUILD``. Walk steps
-already in flight complete normally.
+ISOLATED or REBUILDING other than by the sequence above. The stop logs an
+``ERR_REBUILD`` entry with DEV 1 and sets ``IRQ_STATUS.REBUILD`` without
+waiting for the walk steps in flight, and ``REBUILD_DONE`` stays clear. Walk steps already in flight
+complete normally, and ``STATUS.REBUILD_BUSY`` stays set until every walk
+step of the stopped rebuild has completed. Firmware therefore polls
+``REBUILD_BUSY`` before it starts a new rebuild. A rebuild stopped before its
+join has no walk steps, so its ``REBUILD_BUSY`` clears with the stop.
 
 =========================================== ===========================================================
 Event                                       Outcome
@@ -1254,8 +1280,11 @@ sf_csr       every register at its reset value. The init-list RAM keeps its
 ============ ====================================================================
 
 No port accepts a transfer while the logic behind it is in reset. APB is
-answered from the first cycle after ``rst_ni`` rises, and AXI from the first
-cycle after ``CTRL.ENABLE`` is set.
+answered from the first cycle after ``rst_ni`` rises. AXI is answered once
+``CTRL.ENABLE`` is set, which takes effect in the cycle before the APB write
+completes (the cycle before ``pready``). A waiting AR or AW may therefore be
+taken from that cycle on, and is taken no later than the cycle after the
+write completes.
 
 A reset in mid-traffic loses everything queued. Responses not yet sent are
 never sent. Lines written since both ``STATUS.GROUP_IDLE`` bits were last seen
