@@ -45,7 +45,8 @@ First review
      - A read takes its return slot when it leaves the port table, same-ID
        reads leave in acceptance order, the scheduler issues reads in any
        order and R restores the order.
-     - test_dr2_same_id, sched_unit sequential read and write streams
+     - test_dr2_same_id, test_seq_throughput (single-ID streams on every
+       port), sched_unit sequential read and write streams
    * - DR-3
      - The write buffer took one 1024-bit beat per cycle, so a group absorbed
        half a line per cycle. Four streaming writers got 102.4 GB/s, half the
@@ -53,7 +54,8 @@ First review
      - critical
      - Whole-line writes, one per group per cycle, and maintenance data in a
        buffer of its own.
-     - test_dr3_write_stream
+     - test_dr3_write_stream, test_full_rate (reads and writes on every port
+       against the 204.8 GB/s peak)
    * - DR-4
      - A rebuild write masked to channel c with auto-precharge closes the bank
        on c only. The next lockstep ACT then meets an open bank on the four

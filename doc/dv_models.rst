@@ -114,7 +114,12 @@ its trackers when the boundary refresh retires, and in same-bank mode other
 banks keep taking ACTs until then, so the model starts the new window
 ``window_delay`` cycles after the boundary refresh arrived. Tests set it to
 ``ca_window``, because a REF retires ``ca_window`` cycles after issue and an
-ACT in that cycle was picked before the clear. The two row-hammer violations are also counted on their
+ACT in that cycle was picked before the clear. A refresh counts toward the
+window only if no alert of a channel in service was high in those
+``window_delay`` cycles, because a retry returns it and only its resend
+counts. Otherwise a channel that executed both would move its boundaries ahead
+of the controller's. RAA counts and the refresh-interval check still take
+every refresh the DIMM executes. The two row-hammer violations are also counted on their
 own, in ``raa_violations`` and ``hot_row_violations``.
 
 Data

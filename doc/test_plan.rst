@@ -50,8 +50,10 @@ test_smoke                   one write and one read of one line on every port. D
 test_device_errors           every single-device pattern (random, stuck at 0, stuck at 1, one lane)
                              in every device of every channel. Every read correct, CE logged with
                              the right channel and device.
-test_two_marks               marks set on two devices of one channel, both failing. Every read
-                             correct, no UE.
+test_two_marks               firmware marks on two devices of one channel, both failing with a fixed
+                             pattern, then the same in a second channel as well. Every read correct,
+                             no SLVERR, no log entry, LINE_CE and LINE_UE unchanged and DEV_CE of the
+                             marked devices zero.
 test_dead_channel            each channel in turn dead as garbage, stuck at 0, stuck at 1 (all ones)
                              and another address's data.
                              Every read correct, the channel killed by its bucket.
@@ -64,7 +66,11 @@ test_beyond_design           seeded trials through the ports of two unmarked fai
                              dead (garbage, zeros, all ones, silence, stale data), killed by firmware
                              in the second half. At least 99.9% return SLVERR, misses printed. The
                              suite runs 20,000 trials, ``+TRIALS=100000`` the full count.
-test_never_written           reads of lines never written. SLVERR on both beats, UE logged.
+test_never_written           reads of lines never written, one at a time and then among reads of
+                             written lines on shared IDs. SLVERR on both beats, one ``ERR_UE`` entry
+                             per line with SOURCE 0 and the model's channel and device, LINE_UE and
+                             CHAN_UE as the model counts them, IRQ_STATUS.UE. A write then makes
+                             the line read OKAY.
 test_ue_irq                  lines made UE by injected faults. SLVERR, UE log entries, LINE_UE and the
                              UE interrupt.
 test_patrol_device           stored cells of one device flipped in some lines of both groups, found by
@@ -115,10 +121,13 @@ test_rebuild_full            the same on the smallest population, run to the end
                              memory equal to the reference. About 21 million cycles, so it runs
                              outside the suite.
 test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data bus) under saturated
-                             host traffic. Walk progress over 20,000 cycles within 5% of ``SHARE /
-                             256`` lines per cycle in each group, both figures printed. Each run ends
-                             with a firmware kill of the rebuilt channel, which stops the walk
-                             (REBUILD_BUSY clear, DONE clear, KILLED, ERR_REBUILD with DEV 1).
+                             host traffic (random reads of 64 lines in one row of every bank, 160
+                             requests queued per port), whose data-bus use alone is printed first and
+                             must stay at least 80% with the walk running. Walk progress over 20,000
+                             cycles within 5% of ``SHARE / 256`` lines per cycle in each group, both
+                             figures printed. Each run ends with a firmware kill of the rebuilt
+                             channel, which stops the walk (REBUILD_BUSY clear, DONE clear, KILLED,
+                             ERR_REBUILD with DEV 1).
 test_rebuild_host_wins       host writes sent 0 to 47 cycles after a line's walk read appears on the
                              PHY, so they land before or after the write-back decision. The newest
                              host data is read back and stored on all five channels.
@@ -222,8 +231,6 @@ test_alert_late_read         read data back well inside the alert window, a writ
 test_alert_killed_deadline   a short ``rd_lat_max`` with the latest legal CA-parity alert and a killed
                              channel. The dropped channel is not declared missing before its alert
                              arrives, and the read returns the right data.
-test_power_alert             alerts on PDE, PDX, SRE and SRX. Resend to the alerting channel only,
-                             zero violations, memory equal to the reference.
 test_power_down              power-down entry after SCHED_PD.IDLE idle cycles and exit on traffic, data
                              intact.
 test_rw1_older_read          a read accepted before a write of its line but issued after it, with the
@@ -280,21 +287,36 @@ test_apb_regs                reset values and access types of every register, un
                              partial strobes.
 test_boot_init               firmware boot with the init list. The DIMM model refuses ACT, REF, RFM,
                              PDE and SRE before the first MRW and tMRD.
-test_axi_shapes              every illegal shape (len, size, burst, alignment, partial strobes),
-                             DECERR beyond capacity, exclusive accesses. Beat counts, responses,
-                             ``rlast`` and B order as specified, memory untouched.
+test_axi_shapes              every illegal shape (len 0, 2, 3, 7, 15 and 255, size 0 to 6, FIXED and
+                             the reserved burst, INCR and WRAP off the line boundary, partial or
+                             empty strobes), DECERR beyond capacity and illegal shapes beyond it,
+                             on every port, alone (no RD or WR may reach the PHY) and among legal
+                             traffic on shared IDs. Beat counts, responses, zero data, ``rlast``,
+                             R order per ID and B order as specified, memory untouched, and legal
+                             exclusive accesses done and answered OKAY.
 test_dr2_same_id             interleaved IDs over both groups. R in acceptance order per ID.
 test_enable_clear            ``CTRL.ENABLE`` cleared with reads and writes in flight, some writes
                              sending their W beats only after the clear. No AR or AW accepted while
                              clear, every accepted transfer completes, traffic resumes after ENABLE.
 test_dr1_w_withheld          a master withholds W beats of a write until an earlier read to the same
                              line returns. No hang within a cycle watchdog.
-test_outstanding             128 reads and 64 writes outstanding per port with R and B held back.
-                             The next AR and AW are not accepted until one completes.
-test_reset_mid               reset in mid-traffic, in mid-retry, in mid-rebuild and in mid-init, then
-                             an APB access and, after ENABLE, an AXI access in the first cycle
-                             allowed. Readies low during reset and before ENABLE, PHY slots NOP, lines
+test_outstanding             132 reads and 68 writes offered on every port with R and B held back.
+                             Exactly 128 reads and 64 writes are taken, and the next AR and AW only
+                             after a read or write of that port has completed.
+test_reset_mid               reset in mid-traffic with requests waiting as it ends. An APB read in
+                             the first cycle after it, no AR or AW taken before ENABLE, lines
                              written before the last idle read correctly.
+test_reset_points            the block has one reset, asserted here in mid-traffic, in mid-retry (alert
+                             of a dropped RD high), before an init list, in mid-init (list playing), in
+                             mid-commit (groups draining) and idle with an APB read held across it. An
+                             APB read of ID starts in the first cycle after the reset, and the held one
+                             completes only after it. Registers read their reset values and the
+                             init-list RAM its old entries, only init-list commands reach the PHY
+                             before ENABLE, an AR and an AW waiting on every port are taken exactly one
+                             cycle after the write that sets ENABLE, and traffic resumes with the data
+                             the scoreboard allows. Readies low in reset and before ENABLE and PHY
+                             slots NOP in reset are checked in every test. Reset in mid-rebuild is
+                             test_rebuild_reset_mid.
 test_third_device            a third device fails in a channel whose marks are full. The channel is
                              rebuilt from parity and charged, never wrong data.
 test_third_device_patrol     the same third device found by patrol. Counters, ``DEV_CE`` and log
@@ -308,8 +330,15 @@ test_demand_cap              an unmarked failed device. One demand scrub per lin
 test_second_mark             a second device fails behind one mark. It takes the second mark and the
                              channel stays in service.
 test_two_marks_garbage       a channel with both marks used dies. Every line rebuilt from parity.
-test_error_log               decode events, alerts, kills and marks at high rate. Log entries in
-                             event order, entries plus OVERFLOW equal to the events, interrupt bits.
+test_error_log               alert retries on two channels, never-written lines, corrections of one
+                             device until its bucket takes a mark, suspect lines until a channel
+                             bucket kills the channel, each event alone. Log entries in event order
+                             with the fields the model expects (``ERR_ALERT``, ``ERR_UE``,
+                             ``ERR_CE``, ``ERR_MARK`` after the line that took it, ``ERR_CHAN_KILL``),
+                             counters, exactly the expected IRQ_STATUS causes and ``irq_o``. Then
+                             192 corrected lines of both groups at full rate: 32 entries held, each
+                             one of the events, and held entries plus OVERFLOW equal to the events,
+                             with LOG_OVERFLOW set.
 ============================ ==========================================================================
 
 Unit benches
@@ -339,7 +368,7 @@ DR-3    test_dr3_write_stream, test_full_rate
 DR-4    bank-state check in every top-level test, test_rebuild_page_policy, test_rebuild_saturated
 DR-5    sched_unit, test_random_closed_page
 DR-6    test_dead_channel, test_dead_plus_device, ecc_unit
-DR-7    test_power_alert, test_dr7_power_alerts
+DR-7    test_dr7_power_alerts
 DR-8    sched_unit, test_row_hammer, model issue_pipe
 DR-9    test_rebuild_share
 DR-10   test_kill_throughput, test_demand_dead_channel
@@ -374,7 +403,7 @@ CE-2  replay_msgs  a read passes a write that a retry returned and reads a   tes
                    torn stripe
 CE-3  replay_msgs  a host write passes a queued walk write-back and the      test_rebuild_host_wins
                    poison write-back overwrites it
-CE-4  issue_pipe   REF reduces RAA at issue, the REF is dropped on one       test_hammer_alert
+CE-4  issue_pipe   REF reduces RAA at issue, the REF is dropped on one       test_row_hammer
                    channel and an ACT takes that DIMM past RAA.MMT
 CE-5  issue_pipe   a stuck alert is kept in service while another channel    test_second_stuck_alert
                    is killed, and the group retries forever
@@ -418,7 +447,7 @@ the coverage database.
 Status
 ======
 
-The test lists hold 60 top-level tests, run 88 times on fixed seeds. Every
+The test lists hold 66 top-level tests, run 98 times on fixed seeds. Every
 test that fails is listed with its reason in the known issues, and the
 unit benches under ``make test`` are:
 
@@ -433,12 +462,32 @@ regs_unit   14      includes join_handshake and player_rewind
 dimm_unit   57
 =========== ======= ================================================
 
-The rebuild, row-hammer, random-parameter and beyond-design tests now run
-through the ports. Tests that the plan names but the lists do not hold
-(test_seq_stream, test_random_lines, test_peak_mix, test_timing_commit and
-test_hammer_alert among them) are covered by the tests listed above under
-other names or not yet written. Coverage is not yet measured, so the cover
-points above have not been read.
+The rebuild, row-hammer, random-parameter and beyond-design tests run through
+the ports. Earlier drafts of this plan used other names for five of the
+tests above, and each of them checks everything the old entry asked for:
+
+====================== ==============================================================
+Earlier name           Test that covers it
+====================== ==============================================================
+test_seq_stream        test_seq_throughput (single-ID sequential reads, writes and a
+                       mix on every port, 85% in each group)
+test_random_lines      test_random_closed_page (1, 2 and 4 ranks by seed, both bounds
+                       printed)
+test_peak_mix          test_full_rate (every port reading and writing, lines per cycle
+                       against the peak of two)
+test_timing_commit     test_shadow_commit (commit under saturated traffic, RCD spacing
+                       before and after, zero violations)
+test_hammer_alert      test_row_hammer seeds 2, 3, 6, 7 and 10 (CA-parity errors on
+                       REF and RFM)
+test_power_alert       test_dr7_power_alerts (CA-parity errors on PDE, PDX, SRE and SRX,
+                       resends only to alerting channels, zero violations, memory
+                       equal to the reference)
+====================== ==============================================================
+
+test_rebuild_full takes about 21 million cycles, so it is listed in
+``dv/tests/long.txt``, which the suite does not read, and runs by itself as
+``SF_TEST_TIMEOUT=20000 bash dv/run_tests.sh <build-dir> test_rebuild_full``.
+Coverage is not yet measured, so the cover points above have not been read.
 
 The state of the planted faults is given in the known issues, and the
 results of ``make model`` in the retry model document.

@@ -17,6 +17,20 @@ class sf_dimm_read;
   sf_dimm_write after;
 endclass
 
+// Cycles in which an alert of a channel in service was high, shared by all channels
+class sf_alert_record;
+  bit high[longint];
+
+  function void mark(longint cycle);
+    high[cycle] = 1;
+  endfunction
+
+  function bit any_between(longint first, longint last);
+    for (longint k = first; k <= last; k++) if (high.exists(k)) return 1;
+    return 0;
+  endfunction
+endclass
+
 typedef struct {
   int window;
   int epoch;
@@ -37,6 +51,7 @@ class sf_dimm_model;
   int            sub;
   sf_dimm_cfg    cfg;
   sf_dram_timing tm;
+  sf_alert_record alerts;
 
   // Results
   int    violations;
@@ -124,12 +139,12 @@ class sf_dimm_model;
   longint ref_alarm;
 
   // Refresh window of each rank, in REFsb units (a REFab counts one per bank index). The
-  // controller clears its trackers when the boundary refresh retires, so a count takes effect
-  // for ACTs only cfg.window_delay cycles after the refresh arrived.
-  longint window_units  [Ranks];
+  // controller counts a refresh when it retires, cfg.window_delay cycles after it arrived, and
+  // never counts one that a retry returns. A retried refresh runs twice on the channels that
+  // executed it, so we hold each refresh until then and drop it if any alert was high.
   longint window_settled[Ranks];
   longint window_arrival[Ranks][$];
-  longint window_count  [Ranks][$];
+  int     window_units  [Ranks][$];
 
   // Data bus: last four bursts
   longint burst_start[4];
@@ -209,10 +224,9 @@ class sf_dimm_model;
       t_mrr[r]       = NeverClk;
       ref_on[r]       = 0;
       ref_start[r]    = 0;
-      window_units[r] = 0;
       window_settled[r] = 0;
       window_arrival[r].delete();
-      window_count[r].delete();
+      window_units[r].delete();
       for (int a = 0; a < 256; a++) mode_reg[r][a] = 8'h00;
       for (int g = 0; g < Groups; g++) begin
         t_act_bg[r][g] = NeverClk;
@@ -246,10 +260,9 @@ class sf_dimm_model;
     foreach (raa[r, g, b]) raa[r][g][b] = 0;
     for (int r = 0; r < Ranks; r++) begin
       ref_on[r]       = 0;
-      window_units[r] = 0;
       window_settled[r] = 0;
       window_arrival[r].delete();
-      window_count[r].delete();
+      window_units[r].delete();
     end
     row_acts.delete();
     foreach (wr_queue[i]) begin
@@ -512,6 +525,8 @@ class sf_dimm_model;
 
   protected function void refresh_banks(longint now, int r, int only_bank, int decrement);
     longint owed;
+    int     units;
+    units = 0;
     if (!ref_on[r]) begin
       ref_on[r]    = 1;
       ref_start[r] = now;
@@ -524,18 +539,30 @@ class sf_dimm_model;
       owed = (now - ref_start[r]) / longint'(tm.tREFI) - ref_received[r][b] + 1;
       if (check_enable && ref_received[r][b] > 0 && owed > longint'(max_ref_owed)) max_ref_owed = int'(owed);
       ref_received[r][b]++;
-      window_units[r]++;
+      units++;
       for (int g = 0; g < cfg.bank_groups(); g++) raa_add(r, g, b, -decrement);
     end
     window_arrival[r].push_back(now);
-    window_count[r].push_back(window_units[r]);
+    window_units[r].push_back(units);
     ref_update_alarm();
+  endfunction
+
+  // Same rule as the replay check: an alert from issue up to the cycle before retirement
+  // means the retry returns the refresh
+  protected function bit refresh_final(longint arrival);
+    longint cycle;
+    if (alerts == null || cfg.window_delay <= 0) return 1;
+    cycle = arrival >>> 3;
+    return !alerts.any_between(cycle, cycle + longint'(cfg.window_delay) - 1);
   endfunction
 
   protected function int window_index(int r, longint now);
     while (window_arrival[r].size() != 0 && window_arrival[r][0] + 8 * longint'(cfg.window_delay) < now) begin
-      window_settled[r] = window_count[r].pop_front();
-      void'(window_arrival[r].pop_front());
+      longint arrival;
+      int     units;
+      arrival = window_arrival[r].pop_front();
+      units   = window_units[r].pop_front();
+      if (refresh_final(arrival)) window_settled[r] += units;
     end
     if (cfg.window_refs <= 0) return 0;
     return int'(window_settled[r] / (longint'(cfg.window_refs) * cfg.banks()));

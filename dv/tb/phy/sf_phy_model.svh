@@ -22,6 +22,9 @@ class sf_phy_model;
   sf_dram_timing    tm;
   sf_dimm_model     dimm[2];
 
+  // Alerts of every channel, for the DIMMs' refresh windows
+  static sf_alert_record alerts;
+
   bit     stuck_alert;
   bit     stop;
   sf_phy_observer observer;
@@ -42,7 +45,11 @@ class sf_phy_model;
     this.vif  = vif;
     this.cfg  = cfg;
     this.tm   = tm;
-    for (int s = 0; s < 2; s++) dimm[s] = new(chan, s, cfg, tm);
+    if (alerts == null) alerts = new();
+    for (int s = 0; s < 2; s++) begin
+      dimm[s]        = new(chan, s, cfg, tm);
+      dimm[s].alerts = alerts;
+    end
     block_until = NeverClk;
   endfunction
 
@@ -171,6 +178,7 @@ class sf_phy_model;
         level = 1;
       end
     end
+    if (level && dimm[0].check_enable) alerts.mark(cycle);
     if (level != alert_driven) begin
       if (observer != null) observer.alert(chan, cycle, level);
       vif.alert    = level;

@@ -24,5 +24,6 @@ package sf_tb_pkg;
   `include "sf_param_set.svh"
   `include "sf_tests_param.svh"
   `include "sf_tests_scrub.svh"
+  `include "sf_tests_host.svh"
   `include "sf_tests.svh"
 endpackage

@@ -803,6 +803,7 @@ function automatic sf_test_base sf_test_create(string name);
       if (extra == null) extra = sf_test_create_param(name);
       if (extra == null) extra = sf_test_create_scrub(name);
       if (extra == null) extra = sf_test_create_retire(name);
+      if (extra == null) extra = sf_test_create_host(name);
       return extra;
     end
   endcase

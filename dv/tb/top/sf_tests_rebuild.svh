@@ -697,6 +697,27 @@ class test_rebuild_share extends sf_rebuild_test_base;
     watchdog = 800000;
   endfunction
 
+  // per_bank random columns of one random row in every bank of both groups
+  function void make_row_pool(int per_bank);
+    dram_addr_t addr;
+    pool.delete();
+    for (int g = 0; g < 2; g++) begin
+      for (int bg = 0; bg < env.dcfg.bank_groups(); bg++) begin
+        for (int b = 0; b < env.dcfg.banks(); b++) begin
+          addr      = '0;
+          addr.bg   = BgWidth'(bg);
+          addr.bank = BankWidth'(b);
+          addr.row  = RowWidth'($urandom) & env.map.row_mask();
+          for (int i = 0; i < per_bank; i++) begin
+            addr.col = ColWidth'($urandom);
+            pool.push_back(env.map.encode(1'(g), addr));
+          end
+        end
+      end
+    end
+    pool.shuffle();
+  endfunction
+
   task body();
     int        shares[3] = '{13, 32, 64};
     int        victim;
@@ -712,14 +733,26 @@ class test_rebuild_share extends sf_rebuild_test_base;
 
     // Every line the walks reach is written, so no walk step reads UE and the log stays quiet
     fill_walk_region(longint'(Warmup + Window) * 64 / 256 + 2048);
-    make_pool(256);
+    make_row_pool(64);
     prefill();
     victim = int'($urandom % 5);
     kill_channel(victim);
     replace_dimms(victim, 0);
     check_values = 0;
     poll_gap     = 256;
-    saturate(40);
+
+    // Random reads queued deep on every port, mostly row hits, so the hosts alone fill the data
+    // bus and the walk gets only what its share takes from them
+    set_backpressure(100, 0);
+    depth     = 160;
+    id_count  = 64;
+    write_pct = 0;
+    traffic_background(100000000);
+    env.wait_cycles(1000);
+    env.stats_clear();
+    env.wait_cycles(4000);
+    $display("DR-9 host traffic alone: data-bus use %0.1f%% and %0.1f%%", 100.0 * env.utilization(0),
+             100.0 * env.utilization(1));
 
     foreach (shares[s]) begin
       env.fw.write(SF_REG_IRQ_STATUS, '1);
