@@ -160,7 +160,21 @@ test_dead_channel                a dead channel as zeros, ones, garbage, stale d
                                  alone or with a failed device elsewhere, killed by firmware or
                                  not, with a reset after every kill
 test_two_marks_garbage           a channel with two firmware marks turns to garbage
+test_two_marks                   two marked devices failing in one channel, then in two
+test_never_written               never-written lines alone and among written ones, log and
+                                 counters against the RAS model
+test_axi_shapes                  every rejected shape and DECERR on every port, alone and among
+                                 legal traffic on shared IDs, exclusive accesses
+test_outstanding                 R and B held back on every port until 128 reads and 64 writes
+                                 are outstanding, then the next request after a completion
+test_error_log                   alerts, UE lines, a bucket mark and a bucket kill one at a time,
+                                 then a log overflow at full rate
+test_reset_points                reset in mid-traffic, mid-retry, idle, mid-init and
+                                 mid-commit, an APB read held across the reset, requests
+                                 waiting on every port for ENABLE
 ================================ ===============================================================
+
+The other tests of the lists are described in the test plan.
 
 The throughput tests print their figures and fail below the 85% target of
 the requirements. The channel-kill test fails when the degraded read latency
@@ -172,8 +186,9 @@ Running the tests
 
 ``dv/run_tests.sh <build-dir> [test ...]`` generates the tables, builds the
 testbench once with Verilator (``--timing --assert``, random initial state)
-and runs every test of ``dv/tests/top_tests.txt`` on its fixed seeds, or only
-the tests named. It prints one line per run and a final ``N passed, M
+and runs every test of the lists ``dv/tests/*_tests.txt`` on its fixed seeds,
+or only the tests named. A named test that no list holds runs on seed 1, which
+is how the long runs of ``dv/tests/long.txt`` are started. It prints one line per run and a final ``N passed, M
 failed``, and exits non-zero on any failure. One test runs by hand as::
 
     export SF_ROOT=$PWD
@@ -223,3 +238,146 @@ files are left out, and so is the generated code table
 (``sf_ecc_tables_pkg``), which holds no logic. The target runs outside
 ``make ci`` because it needs its own build of every bench and of the
 top-level model.
+
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys harnesses in ``formal/``. A harness
+instantiates the real RTL module, drives its inputs freely under the
+assumptions it states and checks one-expression assertions, because Yosys
+takes only those in proofs. Every property also exists as concurrent SVA
+that Verilator runs, so a simulation that breaks it stops at the cycle.
+
+================ ================================= ================= ============= ======
+Task             Property                          Engine            Bound         Result
+================ ================================= ================= ============= ======
+maint/prove      dirty check of maintenance        abc pdr           unbounded     PASS
+                 write-backs
+maint/cover      dirty drop, poison write-back     smtbmc bitwuzla   12 cycles     PASS
+                 and slot reuse are reachable
+ecc/single       one failed device corrected in    smtbmc bitwuzla   5 cycles      PASS
+                 every codeword
+ecc/marks        two marked devices corrected      smtbmc bitwuzla   5 cycles      PASS
+tb_formal_maint  dirty check as SVA                Verilator         50,000 cycles PASS
+tb_formal_ecc    decoder properties as SVA         Verilator         20,000 cycles PASS
+================ ================================= ================= ============= ======
+
+Maintenance write-back
+----------------------
+
+A maintenance step (patrol scrub, demand scrub or rebuild walk step) reads a
+line and writes the corrected line back. A host write to that line enqueued
+after the step's read must win, so the write-back is dropped. We prove this
+where it is decided. The write-back enters the write queue in the cycle after
+its read data reaches the maintenance data buffer, which is ``wb_valid_o``
+without ``wb_drop_o`` in ``sf_sched_maint``. From then on every later host
+write to the line takes the write-back as its blocker and lands after it, so
+that cycle is the last one in which a newer host write could be overtaken.
+
+"After the step's read" means in a later enqueue cycle than the read's own. A
+host write enqueued in the same cycle as the read counts as older. The read
+waits for it and returns its data, so writing that data back changes nothing.
+A host write in the decision cycle itself still counts as newer.
+
+The harness ``sf_formal_maint`` watches one step slot, which the solver picks
+and then holds, and records that step's line, its read, its data and every
+host write to its line. It checks the real module with all 24 slots:
+
+============================== ================================================
+Assertion                      Meaning
+============================== ================================================
+NoWritebackOverHostWrite_A     the write-back never enters the write queue when
+                               a host write to its line was enqueued after its
+                               read, up to and including the decision cycle
+CleanWritebackKept_A           otherwise it always enters, except for a scrub
+                               of a line that read uncorrectable
+WritebackLine_A                the write-back carries the step's own line
+============================== ================================================
+
+Addresses are cut down to the two lowest column bits, so four lines compete
+for the 24 slots. Steps in the other slots, host writes, host write
+retirements and the uncorrectable flag of the read data are left free. Only
+the watched slot's inputs are constrained, and only as the scheduler drives
+them:
+
+=============================================== ==============================================
+Assumption                                      Reason
+=============================================== ==============================================
+reset is asserted in the first cycle            the proof starts from the reset state
+the watched slot does not change                one free slot stands for every slot
+the step's read is enqueued once, after the     the enqueue stage allocates it in the cycle
+step was accepted                               after acceptance
+its read data is written once, after the read   a read returns one stripe, which the module
+was enqueued                                    also asserts (``DataTwice``)
+its write-back retires only while it is in the  the issue stage retires only what it issued
+write queue
+=============================================== ==============================================
+
+The cover task reaches a dropped write-back, a poisoned rebuild write-back
+and a second step in a reused slot, so the assumptions leave those cases
+open.
+
+In simulation ``sf_sched_maint`` carries the first two properties as
+``WritebackOverHostWrite`` and ``CleanWritebackDropped``. They use a shadow
+of the host writes that is kept apart from the module's own dirty flags, and
+they run in the scheduler bench, in every top-level test and in
+``tb_formal_maint``. That bench drives the harness with random steps on all
+24 slots as the scheduler would (about 15,000 steps, 6,000 of them dropped),
+and the harness adds its own three properties as SVA for one slot.
+
+Two planted faults show that both forms catch what they should:
+
+============================================== ================================= ===========================
+Fault in ``sf_sched_maint``                    Proof                             Simulation
+============================================== ================================= ===========================
+host write of the decision cycle left out of   NoWritebackOverHostWrite_A fails  WritebackOverHostWrite
+``wb_drop_o``                                  after 5 cycles                    fires in tb_formal_maint
+host write marks a step dirty before its read  CleanWritebackKept_A fails        CleanWritebackDropped
+is queued (``conflict_q`` left out)            after 5 cycles                    fires in tb_formal_maint
+============================================== ================================= ===========================
+
+The first fault passes all 21 runs of the scheduler bench, which therefore
+does not reach a host write to the line in the decision cycle itself.
+
+The proof ends at the write queue. That a host write queued behind the
+write-back lands after it, also when either one is replayed after an alert,
+is the write queue's blocker rule, which the scheduler bench and the retry
+model check.
+
+Channel decoder
+---------------
+
+``sf_formal_ecc`` encodes a free 512-bit burst with a free address hash
+through ``sf_ecc_enc``, corrupts one device in every codeword (any device,
+any value in each codeword, zero included) or two marked devices, and feeds
+the result to ``sf_ecc_dec``. Three cycles later the data must equal the
+original, and the status must show no uncorrectable codeword, no suspect
+channel and a correction exactly in the codewords that had an error, naming
+the failed device.
+
+The check is bounded at 5 cycles: reset in the first, a free input in the
+second and its result three stages later. The decoder is a pipeline without
+feedback in which each stage is loaded only from the stage before it, so its
+output in any cycle depends on the input three cycles earlier and on nothing
+else. One free input after reset therefore stands for every input, but this
+step of the argument is ours and not the tool's. An unbounded proof was
+tried three ways, and none gave an answer within 20 minutes: k-induction of
+depth 4 on this harness (yices and bitwuzla), the same on a harness with
+errors in one codeword only, and k-induction of depth 2 with invariants that
+tie every stage register of the decoder to the delayed input.
+
+Running the proofs
+------------------
+
+``make formal`` runs every task of every harness one after another, then
+builds and runs the simulation bench beside each harness. It prints one line
+per task with the result, engine, bound and time::
+
+    PASS ecc/single       smtbmc bitwuzla, bounded depth 5           24 s
+    PASS maint/prove      abc pdr, unbounded                         61 s
+
+and fails when any task ends in anything but PASS, a timeout included
+(``SF_FORMAL_TIMEOUT``, 240 s per task by default), or when a tool is
+missing. The whole target takes about three and a half minutes on one
+core. Most of that is the Verilator build of the decoder bench, and the
+maintenance proof takes under a minute.

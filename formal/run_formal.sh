@@ -1,9 +1,37 @@
 #!/usr/bin/env bash
-# SymbiYosys proofs: run_formal.sh <build-dir>; every task must end in PASS
+# SymbiYosys proofs and their simulation benches: run_formal.sh <build-dir>
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 out="$(mkdir -p "${1:-$root/build/formal}" && cd "${1:-$root/build/formal}" && pwd)"
+export SF_ROOT="$root"
+export TMPDIR=/tmp
+limit="${SF_FORMAL_TIMEOUT:-240}"
 status=0
+begin=$(date +%s)
+
+for tool in sby yosys yosys-abc bitwuzla verilator; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "FAIL $tool is not installed"
+    status=1
+  fi
+done
+[ $status -eq 0 ] || exit 1
+
+# Engine and depth of one task, as its configuration gives them
+describe() {
+  local cfg mode depth engine
+  cfg="$(sby --dumpcfg "$1" "$2")"
+  mode="$(sed -n 's/^mode \+//p' <<< "$cfg")"
+  depth="$(sed -n 's/^depth \+//p' <<< "$cfg")"
+  engine="$(sed -n '/^\[engines\]/,/^\[/{/^\[/d;/^$/d;p}' <<< "$cfg" | head -n 1)"
+  case "$mode:$engine" in
+    prove:abc\ pdr) echo "$engine, unbounded" ;;
+    prove:*) echo "$engine, k-induction depth ${depth:-20}" ;;
+    bmc:*) echo "$engine, bounded depth ${depth:-20}" ;;
+    cover:*) echo "$engine, cover depth ${depth:-20}" ;;
+    *) echo "$engine, $mode" ;;
+  esac
+}
 
 for sby in "$root"/formal/*/*.sby; do
   name="$(basename "$sby" .sby)"
@@ -11,32 +39,44 @@ for sby in "$root"/formal/*/*.sby; do
   mkdir -p "$dir"
   cp "$sby" "$dir/"
   sed "s|\${SF_ROOT}|$root|g" "$(dirname "$sby")/files.f" > "$dir/files.f"
-  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby"); do
+  for task in $(cd "$dir" && sby --dumptasks "$name.sby"); do
+    how="$(cd "$dir" && describe "$name.sby" "$task")"
     start=$(date +%s)
-    (cd "$dir" && TMPDIR=/tmp timeout "${SF_FORMAL_TIMEOUT:-1800}" sby -f "$name.sby" "$task" > "$task.log" 2>&1)
-    result="$(grep -o 'DONE (\(PASS\|FAIL\|UNKNOWN\|ERROR\)' "$dir/$task.log" | tail -n 1 | cut -c 7-)"
-    seconds=$(( $(date +%s) - start ))
+    (cd "$dir" && timeout "$limit" sby -f "$name.sby" "$task" > "$task.log" 2>&1)
+    done_line='DONE (\(PASS\|FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)'
+    result="$(grep -o "$done_line" "$dir/$task.log" | tail -n 1 | cut -c 7-)"
+    seconds=$(($(date +%s) - start))
     if [ "$result" = "PASS" ]; then
-      echo "PASS $name/$task ($seconds s)"
+      printf 'PASS %-16s %-40s %4d s\n' "$name/$task" "$how" "$seconds"
     else
-      echo "FAIL $name/$task (${result:-no result}, $seconds s, see $dir/$task.log)"
+      printf 'FAIL %-16s %-40s %4d s  %s, see %s\n' "$name/$task" "$how" "$seconds" \
+        "${result:-no result}" "$dir/$task.log"
       status=1
     fi
   done
 done
+
 # The same properties as concurrent SVA in Verilator, under random legal stimulus
 for tb in "$root"/formal/*/tb_*.sv; do
+  [ -e "$tb" ] || continue
   name="$(basename "$tb" .sv)"
   dir="$out/$name"
   mkdir -p "$dir"
   sed "s|\${SF_ROOT}|$root|g" "$(dirname "$tb")/files.f" > "$dir/files.f"
-  if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -f "$dir/files.f" "$tb" \
-       --top-module "$name" -Mdir "$dir/obj" -o "V$name" > "$dir/build.log" 2>&1 &&
-     "$dir/obj/V$name" > "$dir/run.log" 2>&1 && grep -q "^PASS $name" "$dir/run.log"; then
-    echo "PASS $name"
+  start=$(date +%s)
+  # The benches are short, so an unoptimized C++ build is quicker overall
+  if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 1 -MAKEFLAGS OPT_FAST=-O0 \
+    -f "$dir/files.f" "$tb" --top-module "$name" -Mdir "$dir/obj" -o "V$name" \
+    > "$dir/build.log" 2>&1 &&
+    "$dir/obj/V$name" > "$dir/run.log" 2>&1 && grep -q "^PASS $name" "$dir/run.log" &&
+    ! grep -q "Assertion failed" "$dir/run.log"; then
+    printf 'PASS %-16s %-40s %4d s\n' "$name" "Verilator, concurrent SVA" $(($(date +%s) - start))
   else
-    echo "FAIL $name (see $dir)"
+    printf 'FAIL %-16s %-40s %4d s  see %s\n' "$name" "Verilator, concurrent SVA" \
+      $(($(date +%s) - start)) "$dir"
     status=1
   fi
 done
+
+echo "formal: $(($(date +%s) - begin)) s in all"
 exit $status
