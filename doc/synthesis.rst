@@ -73,18 +73,14 @@ path is exact. We estimate that this needs about 18 GB and have not run it.
 Results
 =======
 
-The figures come from one ``make synth`` run whose unit netlists are older
-than the RTL they describe in three places. The ``sf_sched`` netlist predates
-the scheduler's stage-1 rewrite (per-bank summaries and rank-busy flags now
-reduce rows and columns of the older-same-bank matrix instead of running
-through every entry) and its power-state ports (``power_want_o``,
-``power_send_i`` and ``power_cmd_i``), which are left unconnected in the
-block, so their paths are not timed. The ``sf_host`` netlist predates the
-tree find-first of the host's free lists and pickers. The ``sf_refresh``
-netlist predates the per-rank refresh window and the join's refresh clear.
-The other unit netlists were taken before the last edits to the issue stage,
-the aligner and the init-list player, and the block has not been re-timed
-since.
+The figures come from two ``make synth`` runs. The first ran on the
+committed tree before the scheduler's last two timing fixes and gave every
+unit netlist. The second synthesized the scheduler again with both fixes
+(the field selection of the winning entry built as reductions, and the timing
+set registered on entry) and took every other unit from the first run with
+``SYNTH_REUSE=1``. The host, the issue stage's power-state gate and the
+refresh unit have changed since the first run, so their rows and the glue row
+describe the earlier RTL.
 
 Cells and area are counted after buffering. The own-path columns come from
 the unit runs, the block columns from the linked block, where each unit is
@@ -94,43 +90,38 @@ the path group of the paths that end in it.
 Unit         Inst Cells     Logic (um2) Macros Own WNS   Own TNS       Block WNS  Block
                                                 (ps)      (ps)          (ps)       failing
 ============ ==== ========= =========== ====== ========= ============= ========== =========
-sf_sched     2    1,998,965 241,026     32     -42,302   -50,943,252   -42,084    91 each
-sf_host      1    870,389   108,824     128    -893      -1,905,590    -1,380     3,584
-sf_ecc_g0    1    193,233   25,166      0      996       0             996        0
-sf_ecc_g1    1    193,235   25,166      0      996       0             996        0
-sf_ras       1    191,755   23,268      0      713       0             398        0
-sf_refresh   2    35,568    4,463       5      1,012     0             355        0
-sf_raim      2    58,938    8,287       0      1,844     0             1,633      0
-sf_issue     2    71,352    9,018       1      1,297     0             203        0
-sf_align     2    78,285    10,895      50     1,345     0             1,103      0
-sf_rebuild   1    6,546     789         0      1,149     0             460        0
-sf_csr       1    10,308    1,299       1      1,327     0             352        0
+sf_sched     2    1,097,765 127,552     32     -285      -4,783        -37        1 each
+sf_host      1    864,744   108,140     128    555       0             met        0
+sf_ecc_g0    1    193,233   25,166      0      996       0             met        0
+sf_ecc_g1    1    193,235   25,166      0      996       0             met        0
+sf_ras       1    191,755   23,268      0      713       0             met        0
+sf_refresh   2    35,925    4,536       5      1,012     0             met        0
+sf_raim      2    58,938    8,287       0      1,844     0             met        0
+sf_issue     2    71,352    9,018       1      1,297     0             met        0
+sf_align     2    78,285    10,895      50     1,345     0             met        0
+sf_rebuild   1    6,546     789         0      1,149     0             met        0
+sf_csr       1    10,308    1,299       1      1,327     0             met        0
 sf_top glue  1    498       60          0                              -67        30
 ============ ==== ========= =========== ====== ========= ============= ========== =========
 
-The block has 5,952,180 cells, 0.73 mm2 of logic and 305 macros with
-0.07 mm2. The linked run gives a worst slack of -42,084 ps, a TNS of
--3,297,175 ps and 3,796 failing endpoints. With the scheduler's own paths
-added once per instance, the block has a worst slack of -42,302 ps, a TNS of
--105,183,679 ps and 7,326 failing endpoints, so it misses 400 MHz.
+The block has 4,144,849 cells, 0.50 mm2 of logic and 305 macros with
+0.07 mm2. The linked run gives a worst slack of -66.9 ps and 32 failing
+endpoints. With the scheduler's own paths added once per instance, the
+worst slack is -285.2 ps, the TNS -11,646 ps and 350 endpoints fail, so the
+block misses 400 MHz by 285 ps.
 
-Three groups of paths fail:
-
-* The scheduler's stage-1 vectors (``rd_other_hit``, ``rd_row_top``,
-  ``rd_col_top``, ``rd_col_ready``, ``rd_row_over``, ``rd_row_ready`` and
-  the write side's six) come out of a chain of about 1,600 cells that runs
-  through all 152 read entries (88 on the write side), about 42 ns long. In
-  the block the same chain shows behind ``sched_cfg_i`` and, at -1,626 ps,
-  behind ``timing_cfg_i``.
-* The host read return path runs from ``axi_rready_i`` through the read
-  port's credit and the group's readout choice into the slot free list
-  (``slot_free``), about 95 cells deep. Inside the host the same path starts
-  at the port's ``credit`` register and misses by 893 ps.
-* 30 registers of the power-state gate in the sf_top glue miss by 67 ps. The
-  path leaves the scheduler at ``close_ok_o`` after 1,686 ps and passes
-  through ``issue_busy_o`` of sf_issue. In the glue one net drives 60 loads
-  with no buffer and costs 238 ps, because the glue never goes through
-  OpenROAD.
+* The scheduler's worst paths run from its row command register through the
+  bank state and the next row pick back into the row command register, about
+  2.7 ns. Before the two fixes the scheduler missed by 1,772 ps through a
+  chain of 36 five-input AND cells that selected the winning entry's address,
+  and ``timing_cfg_i`` missed by 1,652 ps in the block.
+* 30 registers of the power-state gate in the sf_top glue miss by 67 ps on
+  one net with 60 loads and no buffer, behind ``close_ok_o`` of the
+  scheduler and ``issue_busy_o`` of sf_issue. The gate now counts from
+  registered copies of those flags, which times at +373 ps alone, but the
+  block has not been timed again with it.
+* sf_host timed alone after its read-table lookup and read-return changes
+  has a worst slack of +766 ps, against +555 ps in the table.
 
 Running it
 ==========
@@ -156,3 +147,119 @@ than its input, so re-timing the block after a change to a few small units
 takes minutes rather than the hour and a half of the schedulers. The script
 stops with an error when a unit netlist, a buffered netlist, a timing model
 or a report is missing.
+
+Layout
+======
+
+``make pnr`` takes the block through the stock OpenROAD flow on ASAP7, from
+RTL to a routed and filled layout. The block is far above 40,000 cells, so
+every unit is its own flow run, and all runs share one config and
+``syn/sf_top.sdc``. ``PNR_UNIT`` lists the units (sf_rebuild, sf_csr and
+sf_refresh unless it is set), and each run writes to ``build/pnr/<unit>``.
+For example, ``make pnr PNR_UNIT=sf_csr NUM_CORES=3`` lays out the register
+block alone.
+
+The config holds the settings below, and everything else is the platform's
+default.
+
+===================== ==========================================================
+Setting               Value
+===================== ==========================================================
+Front end             slang, ``SYNTHESIS`` and ``SF_ASAP7_MACROS`` defined,
+                      ``-noabc``, no adder map
+Libraries             RVT NLDM, slow (``WC``) for mapping and repair, slow and
+                      fast (``WC BC``) for timing
+Macros                fakeregfile 64x64 and 128x64, fakeram 256x64, halo 2 um
+Floorplan             45% core utilization, placement density 0.60
+===================== ==========================================================
+
+Constraints
+-----------
+
+The clock is the one synthesis uses, 2500 ps with 50 ps of uncertainty for
+setup and 20 ps for hold. A hold check compares two events of the same
+edge, so cycle jitter drops out of it. With 50 ps on hold as well, the hold
+repair of sf_csr ran into its buffer limit and the routed sf_rebuild missed
+hold by 2 ps at the fast corner. The layout runs set ``SF_LAYOUT``, and the SDC then changes
+the port budgets and times the reset.
+
+=========================== ======== ======== ======== ========
+Ports                       Synthesis         Layout
+--------------------------- ----------------- -----------------
+\                           Max (ps) Min (ps) Max (ps) Min (ps)
+=========================== ======== ======== ======== ========
+Inputs, ``rst_ni`` included 800      50       880      130
+Outputs                     800      50       720      -30
+=========================== ======== ======== ======== ========
+
+A port is timed against the ideal edge at ``clk_i``, but once the clock is
+propagated a unit's own flops see the tree's insertion delay. The units on
+either side of a port sit on leaves of the same tree, so an input changes
+about one insertion delay later than the ideal edge and an output is
+captured that much later too. We shift every budget by 80 ps, a little less
+than the 95 ps the smallest unit's tree gives at the fast corner. Without the
+shift the input paths of sf_rebuild missed hold by up to 90 ps after clock
+tree synthesis, and the hold repair stopped at its buffer limit.
+
+``rst_ni`` is deasserted synchronously outside the block, so the layout runs
+time its recovery and removal like any other input once the flow has
+buffered it. The synthesis runs keep it as a false path because there it is
+one unbuffered net on every flop.
+
+Sign-off figures
+----------------
+
+After the flow the script loads ``6_final.odb`` with the extracted
+parasitics (``6_final.spef``) and reports setup and hold at each corner
+into ``signoff/``. It also counts nets that connect two or more pins but
+have no wire. ``syn/pnr_summary.py`` then prints ``build/pnr/summary.txt``
+and marks a unit as failing when a net is open, the detailed router left a
+DRC violation (``5_route_drc.rpt``), or any endpoint has negative setup or
+hold slack at either corner. ``make pnr`` exits non-zero in that case.
+
+The routed netlist of every unit named in ``PNR_GATE`` (sf_rebuild unless
+it is set) also goes through ``syn/gate_reset.py``. The check simulates
+``6_final.v`` in Icarus with the platform's RVT cell models, so every flop
+starts at X. All inputs are held at zero, ``rst_ni`` is low for 8 cycles,
+and for the 32 cycles after it rises every output must be 0 or 1. Units
+with macros are left out because the fake RAMs have no simulation model.
+
+Layout results
+--------------
+
+Every figure below was measured by ``make pnr`` with ``PNR_UNIT`` set to
+the unit in the first column and ``NUM_CORES=3``. Slack is in picoseconds,
+hold slack is the worst one, cells exclude tap and filler cells, and area
+is the standard-cell area. The run time was taken on a shared machine.
+
+========== ===== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+Unit       Cells Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
+                        (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
+========== ===== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+sf_rebuild 7,260 0      876   51.1 0     0   337.5  0      16.2  596.8  0      18.3  40    2.9
+========== ===== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+
+sf_rebuild is routed with no open net and no DRC violation and meets setup
+and hold at both corners. Its routed netlist passes the reset check, with
+every output known on each of the 32 cycles after reset. An earlier run
+with 50 ps of hold uncertainty missed hold at the fast corner by up to
+2.0 ps on 50 endpoints, flops that feed back to themselves through two
+gates, because the flow repairs hold on global-route parasitics and the
+detailed routes moved those paths by a few picoseconds.
+
+sf_csr (8,641 cells and one fakeram 256x64 after synthesis) has been run
+with 50 ps of hold uncertainty through clock tree synthesis and global
+routing only, where the hold repair added 1,268 buffers.
+
+Not run
+-------
+
+* Detailed routing and sign-off of sf_csr.
+* sf_refresh (31,000 cells) and every unit above 40,000 cells: sf_raim,
+  sf_align, sf_issue, both sf_ecc groups, sf_ras, sf_host and sf_sched.
+* A reduced-size layout of the large units. Their queue depths and widths
+  are package constants rather than parameters, so no smaller variant of
+  them can be built yet.
+* A top-level test on the synthesized netlist. The linked block has about
+  4.1 million cells, far more than Icarus can simulate in useful time, so
+  the gate-level check covers one routed unit only.

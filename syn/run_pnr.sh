@@ -1,44 +1,145 @@
 #!/usr/bin/env bash
-# Place and route one unit with the stock OpenROAD flow on ASAP7: run_pnr.sh <build-dir> [unit]
+# Place and route units with the stock OpenROAD flow on ASAP7: run_pnr.sh <build-dir> [unit...]
 # The whole block is far above 40,000 cells, so the flow runs unit by unit from one config and SDC.
 set -euo pipefail
 out="${1:-build/pnr}"
-unit="${2:-${PNR_UNIT:-sf_align}}"
-root="$(cd "$(dirname "$0")/.." && pwd)"
-export SF_ROOT="$root"
+shift || true
+root="${SF_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}"
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
-mkdir -p "$out/$unit"
-out="$(cd "$out/$unit" && pwd)"
+cores="${NUM_CORES:-$(nproc)}"
+mkdir -p "$out"
+out="$(cd "$out" && pwd)"
 
-# Flattened file list for the flow's slang front end
-sed "s|\${SF_ROOT}|$root|g" "$root/rtl/common/common.f" | grep -v '^+incdir' > "$out/files.txt"
-for list in host/host csr/csr sched/sched issue/issue datapath/align datapath/ecc ras/ras rebuild/rebuild; do
-  sed "s|\${SF_ROOT}|$root|g" "$root/rtl/$list.f"
-done >> "$out/files.txt"
+# Units routed at full size; the larger ones have no reduced-size variant yet
+if [ "$#" -gt 0 ]; then
+  units=("$@")
+else
+  read -r -a units <<< "${PNR_UNIT:-sf_rebuild sf_csr sf_refresh}"
+fi
 
-cp "$root/syn/sf_top.sdc" "$out/constraint.sdc"
-cat > "$out/config.mk" <<CFG
-export DESIGN_NAME        = $unit
-export DESIGN_NICKNAME    = $unit
-export PLATFORM           = asap7
-export VERILOG_FILES      = $(tr '\n' ' ' < "$out/files.txt")
+# Flattened file list of sf_top.f without the top itself, for the flow's slang front end
+expand() {
+  local line
+  while read -r line; do
+    line="${line//\$\{SF_ROOT\}/$root}"
+    case "$line" in
+      "" | +incdir*) ;;
+      "-f "*) expand "${line#-f }" ;;
+      */rtl/top/*) ;;
+      *) echo "$line" ;;
+    esac
+  done < "$1"
+}
+
+run_unit() {
+  local unit="$1" dir="$out/$1"
+  mkdir -p "$dir"
+  expand "$root/rtl/sf_top.f" > "$dir/files.txt"
+  cp -p "$root/syn/sf_top.sdc" "$dir/constraint.sdc"
+  cat > "$dir/config.new" <<CFG
+export DESIGN_NAME          = $unit
+export DESIGN_NICKNAME      = $unit
+export PLATFORM             = asap7
+export VERILOG_FILES        = $(tr '\n' ' ' < "$dir/files.txt")
 export VERILOG_INCLUDE_DIRS = $root/rtl/common
-export VERILOG_DEFINES    = -DSYNTHESIS -DSF_ASAP7_MACROS
-export SDC_FILE           = $out/constraint.sdc
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export ADDER_MAP_FILE     =
-export CORNER             = WC
-export CORNERS            = WC BC
-export WC_LIB_FILES       = \$(WC_NLDM_LIB_FILES) \$(ADDITIONAL_LIBS)
-export BC_LIB_FILES       = \$(BC_NLDM_LIB_FILES) \$(ADDITIONAL_LIBS)
-export ADDITIONAL_LEFS    = \$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \$(PLATFORM_DIR)/lef/fakeram_256x64.lef
-export ADDITIONAL_LIBS    = \$(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \$(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
-export MACRO_PLACE_HALO   = 2 2
-export GDS_ALLOW_EMPTY    = fake.*
-export CORE_UTILIZATION   = 45
-export PLACE_DENSITY      = 0.60
+export VERILOG_DEFINES      = -DSYNTHESIS -DSF_ASAP7_MACROS
+export SDC_FILE             = $dir/constraint.sdc
+export SF_LAYOUT            = 1
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE       =
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = \$(WC_NLDM_LIB_FILES) \$(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = \$(BC_NLDM_LIB_FILES) \$(ADDITIONAL_LIBS)
+export ADDITIONAL_LEFS      = \$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \$(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS      = \$(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \$(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+export MACRO_PLACE_HALO     = 2 2
+export GDS_ALLOW_EMPTY      = fake.*
+export CORE_UTILIZATION     = 45
+export PLACE_DENSITY        = 0.60
 CFG
 
-cd "$out"
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/config.mk" WORK_HOME="$out" NUM_CORES="$(nproc)" TMPDIR=/tmp
+  # Keep an unchanged config, so a rerun resumes where the flow stopped
+  if cmp -s "$dir/config.new" "$dir/config.mk"; then
+    rm "$dir/config.new"
+  else
+    mv "$dir/config.new" "$dir/config.mk"
+  fi
+
+  (
+    cd "$dir"
+    /usr/bin/time -f "%e s %M kB" -o "$dir/resources.txt" \
+      make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$dir/config.mk" WORK_HOME="$dir" \
+      NUM_CORES="$cores" TMPDIR=/tmp > "$dir/flow.log" 2>&1
+  ) || { echo "layout of $unit failed (see $dir/flow.log)"; return 1; }
+
+  # Sign-off figures per corner on the routed database with extracted parasitics
+  mkdir -p "$dir/signoff"
+  cat > "$dir/signoff.tcl" <<'TCL'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set reports $::env(SF_SIGNOFF_DIR)
+
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set name $reports/${corner}_$delay
+    report_checks -scenes $corner -path_delay $delay -group_path_count 1000000 \
+      -endpoint_path_count 1 -slack_max 0 -format end -digits 1 > $name.failing.rpt
+    report_checks -scenes $corner -path_delay $delay -group_path_count 5 \
+      -endpoint_path_count 1 -fields {fanout} -digits 1 > $name.worst.rpt
+    report_checks -scenes $corner -path_delay $delay -group_path_count 1 \
+      -endpoint_path_count 1 -format json > $name.json
+  }
+}
+
+# Logic cells, macros and nets with pins on more than one instance but no wire
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {![$master isFiller] && ![string match {TAPCELL*} [$master getName]] \
+    && ![string match {DECAP*} [$master getName]]} {
+    incr cells
+  }
+}
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+set counts [open $reports/counts.txt w]
+puts $counts "cells $cells"
+puts $counts "macros $macros"
+puts $counts "unrouted $unrouted"
+close $counts
+TCL
+  (
+    cd "$dir"
+    SF_SIGNOFF_DIR="$dir/signoff" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$dir/config.mk" \
+      WORK_HOME="$dir" RUN_SCRIPT="$dir/signoff.tcl" RUN_LOG_NAME_STEM=signoff run \
+      > "$dir/signoff.log" 2>&1
+  ) || { echo "sign-off timing of $unit failed (see $dir/signoff.log)"; return 1; }
+}
+
+# Reset from X on the routed netlist, for units without macros (the fake RAMs have no model)
+gate_units="${PNR_GATE-sf_rebuild}"
+status=0
+for unit in "${units[@]}"; do
+  run_unit "$unit" || status=1
+  if [[ " $gate_units " == *" $unit "* ]]; then
+    python3 "$root/syn/gate_reset.py" "$out/$unit/results/asap7/$unit/base/6_final.v" "$unit" \
+      "$out/$unit/gate" > "$out/$unit/gate.log" 2>&1 \
+      || { echo "gate-level reset check of $unit failed (see $out/$unit/gate.log)"; status=1; }
+  fi
+done
+python3 "$root/syn/pnr_summary.py" "$out" "${units[@]}" | tee "$out/summary.txt" || status=1
+exit "$status"
