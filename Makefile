@@ -17,18 +17,21 @@ export CCACHE_BASEDIR    ?= $(SF_ROOT)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all ci ci-units lint lint-verilator lint-slang elab test test-units test-top regs-check \
-        model formal coverage beyond-design synth pnr mutants mutants-draw clean
+        test-long model formal coverage cover-units cover-top coverage-report beyond-design synth pnr \
+        mutants mutants-draw mutants-prove clean
 
 all: lint elab test
 
-# What CI runs. The stages run side by side and each prints its time. The top-level build is
-# the longest path, so the unit benches run at lower priority and the mutants follow them to
-# reuse their compiled objects.
+# What CI runs. The stages run side by side and each prints its time. The unit benches and the
+# top-level testbench are built once, with coverage on, and the coverage report is drawn from
+# their runs once both are done. The top-level build is the longest path, so the unit benches
+# run at lower priority and the mutants follow them.
 ci:
-	$(MAKE) -k -j4 --output-sync=target ci-lint ci-elab ci-test-top ci-units
+	$(MAKE) -k -j5 --output-sync=target ci-lint ci-elab ci-formal ci-cover-top ci-units; \
+	  status=$$?; $(MAKE) ci-coverage-report && exit $$status
 
 ci-units:
-	nice -n 10 $(MAKE) ci-test-units; units=$$?; nice -n 10 $(MAKE) ci-mutants && exit $$units
+	nice -n 10 $(MAKE) ci-cover-units; units=$$?; nice -n 10 $(MAKE) ci-mutants && exit $$units
 
 ci-%:
 	@bash -c 'TIMEFORMAT="== stage $*: %0R s, cpu %0U s user %0S s sys"; time $(MAKE) $*; status=$$?; \
@@ -68,11 +71,29 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
+# Equivalence proofs of the surviving faults that have one, without running their tests
+mutants-prove:
+	$(PYTHON) scripts/mutants.py prove --build $(BUILD)/mutants --jobs $(JOBS)
+
 # Line, branch and cover-point coverage over the unit benches and the top-level suite
 coverage:
 	$(PYTHON) scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
+# The same runs as test-units and test-top with coverage on, and the report over both
+cover-units:
+	$(PYTHON) scripts/run_coverage.py --build $(BUILD) --jobs $(JOBS) --only units --no-report
+
+cover-top:
+	$(PYTHON) scripts/run_coverage.py --build $(BUILD) --jobs $(JOBS) --only top --no-report
+
+coverage-report:
+	$(PYTHON) scripts/run_coverage.py --build $(BUILD) --report-only
+
 # Outside CI
+# Runs too long for CI: the full rebuild walk of the smallest population
+test-long:
+	SF_TEST_TIMEOUT=20000 bash dv/run_tests.sh $(BUILD)/long $$(grep -v '^#' dv/tests/long.txt | awk 'NF {print $$1}')
+
 model:
 	MODEL_BUILD_DIR=$(BUILD)/model bash scripts/run_model.sh
 

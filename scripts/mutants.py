@@ -16,6 +16,7 @@ from run_suite import BENCH_JOBS
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+PROOFS = ROOT / "dv" / "mutants" / "equivalence"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fixed operator list: pattern, replacement
@@ -70,6 +71,7 @@ BENCHES = {
     "sched_unit": "dv/unit/sched/run.sh",
     "issue_unit": "dv/unit/issue/run.sh",
     "ecc_unit": "dv/unit/ecc/run.sh",
+    "rebuild_unit": "dv/unit/rebuild/run.sh",
 }
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|stop|ack|req|en|busy|idle|full|empty|grant|gnt|pick|retire)\b|_valid|_ready|_state|_en\b|_q\s*<=")
@@ -188,12 +190,13 @@ def draw(args):
 
 
 # Benches by build cost, so the longest start first
-COST = ["top", "sched_unit", "ecc_unit", "regs_unit", "issue_unit", "host_unit"]
+COST = ["top", "sched_unit", "ecc_unit", "regs_unit", "issue_unit", "host_unit", "rebuild_unit"]
 
-# Without ccache a mutant build shares nothing with the bench's own build, so benches whose runs
-# take seconds compile their C++ without optimization, which saves about a third of the compile
-# time. The scheduler bench runs for minutes and is eight times slower unoptimized.
-UNOPTIMIZED = {"ecc_unit", "regs_unit", "issue_unit", "host_unit"}
+# A mutant build shares no objects with the bench's own build, which has coverage on in CI, so
+# benches whose runs take seconds compile their C++ without optimization. That saves about a
+# third of the compile time, and the mutants of one bench still share objects through ccache.
+# The scheduler bench runs for minutes and is eight times slower unoptimized.
+UNOPTIMIZED = {"ecc_unit", "regs_unit", "issue_unit", "host_unit", "rebuild_unit"}
 
 
 def run_test(copy, test, build):
@@ -201,7 +204,7 @@ def run_test(copy, test, build):
     bench, _, name = test.partition(":")
     env = dict(os.environ, SF_ROOT=str(copy), SF_MUTANT="1", JOBS=str(BENCH_JOBS.get(bench, 2)),
                SF_BUILD_JOBS="2", SF_TEST_JOBS="2")
-    if bench in UNOPTIMIZED and not os.environ.get("OBJCACHE"):
+    if bench in UNOPTIMIZED:
         env["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
     if bench == "top":
         command = ["bash", str(copy / "dv" / "run_tests.sh"), str(build), name]
@@ -248,7 +251,8 @@ def run(args):
             if line.strip() and not line.startswith("#"):
                 key, _, reason = line.partition(" ")
                 waived[key] = reason
-    # Rows not yet killed that wait for a new test, listed like failing tests so CI still runs them
+    # Rows not yet killed that wait for a new test, listed like failing tests so CI still runs them.
+    # A row with a proof file is never excused by this list, so a proof that stops passing fails.
     known = {}
     known_file = ROOT / "dv" / "mutants" / "known_survivors.txt"
     if known_file.exists():
@@ -261,7 +265,7 @@ def run(args):
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     start = time.time()
-    killed, bad = 0, []
+    killed, equivalent, bad = 0, 0, []
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids.split(",")]
     else:
@@ -280,25 +284,27 @@ def run(args):
             killed += 1
         elif outcome == "line gone":
             bad.append(row["id"])
+        elif outcome == "equivalent":
+            equivalent += 1
+            status += " (proved by eqy)"
         elif row["id"] in waived:
             status += f" (waived: {waived[row['id']]})"
-        elif row["id"] in known:
+        elif row["id"] in known and not (PROOFS / f"{row['id']}.eqy").exists():
             status += f" (known issue: {known[row['id']]})"
         else:
             bad.append(row["id"])
         print(f"mutant {row['id']:>2} {row['unit']:<8} {row['kind']:<7} {status:<9} {row['file']}:{number} "
               f"by {row['test']} ({seconds:.0f} s)")
-    print(f"{killed} killed, {len(bad)} not killed: {' '.join(bad) if bad else 'none'}, "
-          f"{time.time() - start:.0f} s")
+    print(f"{killed} killed, {equivalent} proved equivalent, {len(bad)} not killed: "
+          f"{' '.join(bad) if bad else 'none'}, {time.time() - start:.0f} s")
     return 1 if bad else 0
 
 
-def one(row, build, keep):
-    start = time.time()
-    copy = build / f"m{row['id']}"
+def make_copy(row, copy, parts=("rtl", "dv", "scripts", "sw")):
+    """Copies the tree and applies the row's fault; False when its line is gone."""
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
-    for part in ("rtl", "dv", "scripts", "sw"):
+    for part in parts:
         shutil.copytree(ROOT / part, copy / part)
     target = copy / row["file"]
     content = target.read_text().splitlines(keepends=True)
@@ -307,15 +313,68 @@ def one(row, build, keep):
         # Edits above the line move it; a unique identical line is the same line
         matches = [i + 1 for i, text in enumerate(content) if text.rstrip("\n") == row["old"]]
         if len(matches) != 1:
-            return "line gone", 0
+            return False
         number = matches[0]
     content[number - 1] = row["new"] + "\n"
     target.write_text("".join(content))
+    return True
+
+
+def one(row, build, keep):
+    start = time.time()
+    copy = build / f"m{row['id']}"
+    if not make_copy(row, copy):
+        return "line gone", 0
     outcome, log = run_test(copy, row["test"], copy / "build")
     (build / f"m{row['id']}.log").write_text(log)
+    # A survivor with an equivalence proof counts once the proof passes on this copy
+    if outcome == "survived" and (PROOFS / f"{row['id']}.eqy").exists():
+        if prove_copy(row, copy, build) == "proved":
+            outcome = "equivalent"
     if not keep:
         shutil.rmtree(copy, ignore_errors=True)
     return outcome, time.time() - start
+
+
+def prove_copy(row, copy, build, jobs=2):
+    """Runs the row's eqy proof of the faulty copy against the tree; returns proved or failed."""
+    text = (PROOFS / f"{row['id']}.eqy").read_text()
+    config = build / f"m{row['id']}.eqy"
+    config.write_text(text.replace("@GOLD@", str(ROOT)).replace("@GATE@", str(copy)))
+    work = build / f"m{row['id']}_eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    proc = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", str(work), str(config)], cwd=build,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+    try:
+        log = proc.communicate(timeout=3600)[0]
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        log = proc.communicate()[0] + "\ntime-out\n"
+    (build / f"m{row['id']}.eqy.log").write_text(log)
+    return "proved" if proc.returncode == 0 and "DONE (PASS" in log else "failed"
+
+
+def prove(args):
+    """Runs the equivalence proofs alone, each on its own faulty copy of the RTL."""
+    with open(TABLE) as handle:
+        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+    ids = args.ids.split(",") if args.ids else sorted((p.stem for p in PROOFS.glob("*.eqy")), key=int)
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    failed = []
+    for key in ids:
+        start = time.time()
+        row = rows.get(key)
+        copy = build / f"m{key}"
+        if row is None or not (PROOFS / f"{key}.eqy").exists() or not make_copy(row, copy, ("rtl",)):
+            outcome = "no row, proof or line"
+        else:
+            outcome = prove_copy(row, copy, build, args.jobs)
+        if outcome != "proved":
+            failed.append(key)
+        print(f"mutant {key:>2} {outcome} by eqy ({time.time() - start:.0f} s)")
+    return 1 if failed else 0
 
 
 def main():
@@ -327,8 +386,12 @@ def main():
     r.add_argument("--jobs", type=int, default=2)
     r.add_argument("--keep", action="store_true")
     r.add_argument("--ids", help="comma-separated rows to run, enabled or not")
+    p = sub.add_parser("prove")
+    p.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    p.add_argument("--jobs", type=int, default=2)
+    p.add_argument("--ids", help="comma-separated rows to prove, all with a proof if none")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":

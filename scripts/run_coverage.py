@@ -113,15 +113,48 @@ def report(merged):
         for k in ("v_line", "v_branch", "v_user")))
     for name, reason in EXCLUDED.items():
         print(f"excluded: {name} ({reason})")
+
+    # A file that no run reached has no points at all, so it would drop out of the figures.
+    # Only files with always blocks are checked, because Verilator gives continuous assignments,
+    # instances and package functions no points of their own.
+    reached = {name for (_, name, _) in lines}
+    unreached = [str(path.relative_to(ROOT)) for path in sorted((ROOT / "rtl").rglob("*.sv"))
+                 if str(path.relative_to(ROOT)) not in reached | set(EXCLUDED)
+                 and re.search(r"\balways(_ff|_comb|_latch)?\b", path.read_text())]
+    for name in unreached:
+        print(f"no coverage point reached: {name}")
     for point in sorted(missed_covers):
         print(f"cover point never hit: {point}")
 
+    # Misses listed as known issues (coverage/lines, coverage/branches, coverage/<file>.<point>)
+    # are reported and do not fail
+    known = known_issues()
     short = [k for k in ("v_line", "v_branch") if share(total, k) < TARGET]
-    if short or missed_covers:
+    names = {"v_line": "lines", "v_branch": "branches"}
+    misses = [f"coverage/{names[k]}" for k in short]
+    misses += [f"coverage/{pathlib.PurePath(point.split(':')[0]).stem}.{point.split()[-1]}"
+               for point in missed_covers]
+    misses += [f"coverage/{pathlib.PurePath(name).stem}" for name in unreached]
+    for miss in misses:
+        if miss in known:
+            print(f"known issue: {miss} ({known[miss]})")
+    unknown = [miss for miss in misses if miss not in known]
+    if misses:
         print(f"coverage below target: {len(short)} figures under {TARGET:.0f}%, "
-              f"{len(missed_covers)} cover points never hit")
-        return 1
-    return 0
+              f"{len(missed_covers)} cover points never hit, {len(unreached)} files not reached, "
+              f"{len(unknown)} of the misses not listed")
+    return 1 if unknown else 0
+
+
+def known_issues():
+    known = {}
+    path = ROOT / "dv" / "tests" / "known_issues.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name, _, reason = line.strip().partition(" ")
+            if name.startswith("coverage/"):
+                known[name] = reason.strip()
+    return known
 
 
 def main():
@@ -130,6 +163,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", help="units, top or one suite of run_suite.py")
     parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--no-report", action="store_true",
+                        help="run the benches and tests only, exit with their result")
     # Instrumented builds and runs are slower than plain ones
     parser.add_argument("--time-scale", type=float, default=2.0, help="factor on the suites' time limits")
     args = parser.parse_args()
@@ -159,6 +194,8 @@ def main():
         suite = subprocess.run([sys.executable, str(ROOT / "scripts" / "run_suite.py"),
                                 "--build", str(build), "--jobs", str(args.jobs)] + only, env=env, cwd=ROOT)
         print(f"benches and tests: exit {suite.returncode}, {time.time() - start:.0f} s")
+        if args.no_report:
+            return suite.returncode
 
     files = sorted((build / "data").rglob("*.dat"))
     if not files:

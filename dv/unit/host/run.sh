@@ -27,6 +27,10 @@ for seed in 1 2 3 4; do
     grep -m 10 'ERROR\|Error\|FAIL' "$log"
     echo "FAIL host_smoke_seed$seed"
     failed=$((failed + 1))
+    # A planted fault needs only one failing run to show
+    if [ -n "${SF_MUTANT:-}" ]; then
+      break
+    fi
   fi
   grep 'beats/cycle\|lines checked' "$log"
 done
