@@ -21,18 +21,20 @@ Not working as specified
    * - Item
      - Reason
    * - Rebuild share (design review row DR-9)
-     - test_rebuild_share (seed 73) walks far below ``SHARE / 256`` lines per
-       cycle: at SHARE 13 group 0 reaches 0.0503 and group 1 0.0292 against
-       0.0508, and at SHARE 32 0.0613 and 0.0208 against 0.1250. Host traffic
-       fills only about 60% of the data bus in that test, so the walk is not
-       held back by the token bucket. A likely cause is that a walk write-back
-       waits in the write queue for a drain batch or the age cap, so a step
-       holds its maintenance entries for hundreds of cycles rather than the
-       75 the 24 entries were sized for. This has not been measured. Under
-       the closed page policy group 0 walked 1,801 lines in about 90,000
-       cycles at SHARE 48, which test_rebuild_page_policy prints but does not
-       judge. The rebuild bench, with models of the schedulers, meets every
-       share within 0.1%.
+     - test_rebuild_share (seed 73) meets SHARE 13 (0.0508 lines per cycle
+       in both groups against 0.0508) and SHARE 32 (0.1248 and 0.1250
+       against 0.1250), but at SHARE 64 walks 0.1945 and 0.1974 against
+       0.2500. Its random reads alone fill 86.3% and 84.6% of the data bus,
+       and once the walk runs the data bus is only 47 to 56% busy, so the
+       hosts lose far more than the walk's share. Maintenance entries go
+       first in their bank and count as over the age cap, which is what
+       brought the two lower shares in. Their write-backs therefore also
+       force write mode, and each one costs a read-write turnaround. Keeping
+       write-backs out of the mode switch (tried, not kept) held the bus at
+       86 to 87% but let the walk fall to 0.0095 and 0.0212 lines per cycle
+       at SHARE 13, because write-backs then wait for the drain watermark.
+       At a 50% share the 24 steps in flight leave about 40 cycles for both
+       queue waits beside the 52 fixed cycles of a step. Two attempts made.
    * - Sequential mix throughput
      - test_seq_throughput: sequential writes reach 100.0% and reads 98.7% of
        the data bus, but two ports reading and two writing reach 78.3% per
@@ -59,10 +61,6 @@ Not working as specified
        MRW of the list retires, that MRW is sent again. This needs the player
        to run while host traffic flows, which happens only for a rebuild
        list. An exact rewind needs a retired flag per list command.
-   * - Clearing ``CTRL.ENABLE``
-     - sf_refresh resets the owed refresh counts and REFI timers while
-       ENABLE is clear, although the specification says that clearing
-       ENABLE only lowers ``arready`` and ``awready``.
 
 Limits of the design
 ====================
@@ -97,74 +95,81 @@ Not yet verified or measured
    * - Full rebuild walk at the top level
      - A full walk through the ports covers at least ``2^22`` lines per group
        (``ROW_BITS`` is at least 14), which is about 17 million cycles per
-       group at the largest share, so top-level runs cover the join and a
-       partial walk (2,048 lines per group in test_rebuild_saturated). The
-       rebuild bench runs full walks of small populations.
-   * - Beyond-design trials at full count
-     - 100,000 trials (seed 91, ``+TRIALS=100000``) flagged 99.946% as
-       uncorrectable, measured on the tree just before the last round of
-       scheduler, issue and host changes. ``make beyond-design`` has not been
-       run on the committed tree, where the 20,000 trials of ``make test``
-       flag 99.970%.
-   * - Other tests of the test plan
-     - Tests that the test plan names but the test lists do not hold are not
-       yet written.
+       group at the largest share, so the suite covers the join and a partial
+       walk (2,048 lines per group in test_rebuild_saturated). The rebuild
+       bench runs full walks of small populations. test_rebuild_full walks
+       the smallest population to the end of both walks and runs only in
+       ``make test-long``, at about 2.5 hours. It has not been run to its end.
+   * - Row-hammer thresholds
+     - test_row_hammer binds the hot-row threshold only with small values
+       (4 to 9, seeds 7 to 10). ``RAA.IMT`` and ``RAA.MMT`` above about 150,
+       ``HOT_ROW.THRESHOLD`` above about 100 and large ``REF_WINDOW`` values
+       are never reached in its 40,000 cycles. No seed hammers a second rank,
+       combines all-bank refresh with alerts and a binding threshold, puts
+       write-CRC alerts on the ACTs of hammered banks, or hammers with ranks in
+       power-down or self-refresh.
    * - Formal proofs
-     - ``make formal`` holds one harness, the channel decoder fed by the
-       encoder, with one failed device in every codeword or two marked
-       devices. It runs as a bounded check of depth 5, which carries the
-       first input after reset through the three decoder stages, not as an
-       unbounded proof, because the induction step had not finished after
-       20 minutes. The proof that no rebuild write overwrites a newer host
-       write is not written, and the formal target is not part of CI.
+     - ``make formal`` proves without a bound (abc pdr) that a maintenance
+       write-back never enters the write queue after a host write to its
+       line was enqueued behind its read, and that it is never dropped
+       otherwise. It covers all 24 step slots, with addresses cut to four
+       lines. The channel decoder is checked bounded at depth 5 for one failed
+       device in every codeword and for two marked devices. That check covers
+       one free input after reset, and that it stands for every input rests on
+       the decoder pipeline having no feedback. k-induction, with and without
+       invariants on the stage registers, did not finish in 20 to 30 minutes.
+       The rule that the replay buffer neither drops nor duplicates a command
+       has no proof and is checked by its assertions and the testbench's
+       replay check in simulation only.
    * - Coverage
-     - ``make coverage`` has been run over the unit benches except the
-       scheduler bench: 97.9% of lines, 95.0% of branches and 72 of 87 cover
-       points. The scheduler bench and the top-level suite have not been run
-       with coverage, so the figure for the whole RTL is not known, and the
-       target is not part of CI because it needs a build of its own of every
-       bench.
+     - Unit benches, the scheduler bench and 76 of the 98 top-level runs,
+       built with coverage, gave 99.4% of lines and 98.2% of branches over
+       the whole RTL and hit 98 of 106 cover points. The eight cover points
+       never hit are listed in ``dv/tests/known_issues.txt`` with their
+       reasons. CI now builds its benches and the top-level testbench with
+       coverage on and reports from those runs.
    * - Setup timing at 400 MHz
      - ``make synth`` times the linked block before placement, with the
        schedulers entering it as timing models (see Synthesis and timing).
-       It misses 400 MHz by 42.3 ns with 7,326 failing endpoints. The
-       scheduler queue's stage-1 vectors came from a chain of about 1,600
-       cells through all queue entries. That chain has since been rewritten
-       as reductions over the rows and columns of the older-same-bank matrix,
-       but the scheduler has not been synthesized again (about an hour and a
-       half). Its stage-2 paths (``col_q``, ``row_q``, ``col_cmd_o``,
-       ``rd_col_start_q``, ``quiesce_ack_o``) missed by 1.3 to 1.7 ns and
-       ``timing_cfg_i`` into stage 2 by 1.6 ns in the same run. The host read
-       return path from ``axi_rready_i`` into ``slot_free`` misses by
-       1.38 ns, and the host's ID lookup in the read table by 1.83 ns alone.
-       The power-state gate in the sf_top glue misses by 67 ps on an
-       unbuffered net with 60 loads. Every other unit meets timing, alone and
-       in the block. Two rounds of fixes were made, and the second round's
-       scheduler rewrite has not been timed.
+       On the committed tree before this change it missed 400 MHz by
+       1.77 ns, inside the scheduler. The one-hot selection of the winning
+       entry's fields was a chain through all 152 entries, and the CSR's
+       timing set reached the bank timers by 1.65 ns too late. With the
+       selection built as reductions and the timing set registered inside the
+       scheduler (the scheduler synthesized again, every other unit taken from
+       the run before) the block misses by 285 ps, on the scheduler's path
+       from its row command register through the bank state back into the
+       next row pick (159 failing endpoints in each scheduler). The
+       power-state gate in the sf_top glue missed by 67 ps in that run. It
+       now counts from registered issue flags, which gives it about +373 ps
+       when timed alone, but the block has not been timed again with it.
+       sf_host meets timing alone with +766 ps and every other unit with at
+       least +713 ps. Three rounds of fixes were made.
    * - CI run time on two cores
-     - ``.ci/run`` from a fresh clone took 26.4 minutes on eight cores (lint
-       3, elab 3, unit benches 11 and top-level suite 20 minutes side by
-       side, then the planted faults 16 minutes after the unit benches).
-       Lint, elab, the unit benches and the top-level suite used 72 minutes
-       of CPU time together. A two-core run (``JOBS=2``) was started beside
-       an earlier six-core run. It finished lint in 16, elab in 15 and the
-       unit benches in 35 minutes of wall time and was stopped in the
-       top-level suite, so the two-core time is not measured. From the CPU
-       times we expect roughly 70 to 90 minutes, which is inside two hours
-       but not well inside.
+     - CI now also runs ``make formal`` and builds every bench with coverage
+       on. From the CPU time of its stages (about 11,300 s) a two-core run
+       should take about 95 minutes, which is inside two hours but not far
+       inside. The planted faults of the scheduler bench use about 3,500 s of
+       it. A two-core run has not been measured.
    * - Planted faults
-     - The table holds 26 rows. Rows 31 to 38 replaced eight rows whose lines
-       were rewritten. Rows 1 and 3 (host) and 35 and 37 (aligner) left when
-       the read path was rewritten, and their four replacements have not
-       been drawn. In the last CI run 19 rows were killed, rows 8 and 14
-       survived under their waivers, and rows 32 and 33 (scheduler) survived
-       without a waiver. Both are listed in ``known_survivors.txt`` with
-       their reasons and wait for a scheduler bench case or an equivalence
-       proof. The rebuild unit's rows 23, 28 and 36 are not run in CI, and
-       row 36 survives the register bench.
+     - The table holds 30 rows. Rows 39 to 43 replaced rows 1, 3, 35, 37 and
+       28, whose lines were rewritten. Rows 8 and 14 survive under their
+       waivers, rows 23 and 36 are proved equivalent by eqy, and rows 32 and
+       33 (scheduler) and 40 (host pick) survive without a waiver and are
+       listed in ``known_survivors.txt`` with the proof or bench case each
+       waits for. Row 40 is new and survived its first run, which made that
+       ``.ci/run`` fail in ``make mutants``. It has been listed since, and the
+       full run has not been repeated. Every other row was killed.
    * - Place and route
-     - ``make pnr`` has not been run. Its script runs the stock flow unit by
-       unit.
+     - ``make pnr`` has laid out sf_rebuild (``PNR_UNIT=sf_rebuild``): 7,260
+       cells, routed with no open net and no DRC violation, setup slack
+       +337.5 ps at the slow and +596.8 ps at the fast corner, hold slack
+       +16.2 and +18.3 ps, and its routed netlist leaves reset with every
+       output known in Icarus. sf_csr was stopped in detailed routing, and
+       sf_refresh and the units above 40,000 cells have not been laid out.
+       Their queue depths are package constants, so no reduced-size variant
+       of them can be built yet. A top-level test on the synthesized netlist
+       of about 4.1 million cells is not run.
 
 Failing tests
 =============
@@ -182,17 +187,8 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - test_seq_throughput
      - Sequential mix at 78.3% against 85% (see above).
    * - test_rebuild_share
-     - Walk progress far below the programmed share (see above).
-   * - test_row_hammer (seed 7)
-     - Seed 7 runs same-bank refresh with ``HOT_ROW.THRESHOLD`` 9 below
-       ``RAA.IMT`` and CA-parity errors on 40 REF and RFM commands. Rows of a
-       bank take up to 13 ACTs against 9 on the channels that dropped an
-       RFMsb of that bank (channels 1 to 3 of group 0 in the first case),
-       while the channels that received it stay within the threshold. Seeds
-       8 to 10, with all-bank refresh or without alerts, pass since the
-       refresh window counts each rank's own retired refreshes. The seed
-       failed before that change too. Not yet diagnosed.
-
+     - SHARE 64 short by about 22%, and the data bus is 47 to 56% busy once
+       the walk runs (see above).
 Specification questions
 =======================
 
@@ -205,17 +201,6 @@ reading given here until the specification settles them.
 
    * - Point
      - Reading taken
-   * - Alert of a killed channel during a rebuild
-     - A channel killed by its retry limit has its alert masked. The
-       specification does not say whether a firmware kill masks it, nor
-       whether a rebuild start or the join unmasks it. The rebuild tests
-       aim write-CRC errors at the rebuilt channel after its join and expect
-       them to be retried like any other.
-   * - End of a stopped rebuild
-     - Firmware cannot see when the walk steps of a stopped rebuild have
-       completed. The tests wait before a new start. A reading such as
-       "``STATUS.REBUILD_BUSY`` stays set until every walk step of the
-       stopped rebuild has completed" would settle it.
    * - Quiet window of a power-state command
      - "Nothing else is issued on any channel for alert_window cycles after
        it" could forbid a second power-state command (the other group's SRE,
@@ -230,6 +215,3 @@ reading given here until the specification settles them.
      - No legal ranges are given for ``RAA.IMT``, ``RAA.MMT``,
        ``HOT_ROW.THRESHOLD``, ``REF_WINDOW`` or ``POSTPONE_MAX``. The tests
        draw ``IMT`` from 4 and ``MMT`` at least ``IMT``.
-   * - Clearing ``CTRL.ENABLE``
-     - The cycle from which the ports stop accepting is not given. The tests
-       check from the second cycle after the APB write completes.

@@ -72,41 +72,42 @@ at 400 MHz on ASAP7 for DDR5-6400.
   command lists.
 
 The Known issues document lists what misses its target or is not yet
-measured, among them the rebuild share through the ports, the sequential mix
-and setup timing.
+measured, among them the rebuild share at 50%, the sequential mix, setup
+timing and the layout of the larger units.
 
 ## Measured results
 
-Every figure below comes from one `make test` of the current tree on an
-eight-core machine, except where the last column names another target.
+Every figure below comes from the top-level and unit runs of one `.ci/run` of
+the current tree on an eight-core machine (the same runs as `make test`, built
+with coverage on), except where the last column names another target.
 Top-level runs use DDR5-6400 with 16 Gb devices unless the test draws a
 parameter set.
 
 | Result | Target | Value | Measured by |
 |---|---|---|---|
-| Sequential single-ID read stream, data-bus use per group | at least 85% | 95.2% and 98.0% | `make test` (test_dr2_same_id) |
+| Sequential single-ID read stream, data-bus use per group | at least 85% | 94.5% and 97.3% | `make test` (test_dr2_same_id) |
 | Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.7%, 100.0% and 78.3%, mix missed | `make test` (test_seq_throughput) |
-| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 86.5%, 86.8% and 86.4% | `make test` (test_random_closed_page) |
+| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 88.0%, 86.5% and 87.2% | `make test` (test_random_closed_page) |
 | Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 96.4%, 96.4% and 95.4% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | 2.0 lines per cycle (204.8 GB/s) | 1.968 lines per cycle on the data buses (98.4%) | `make test` (test_full_rate) |
-| Degraded throughput against healthy, saturated reads | within 2% | 106.1% (garbage channel killed), 105.3% (stuck alert), 103.4% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| Degraded throughput against healthy, saturated reads | within 2% | 104.0% (garbage channel killed), 106.0% (stuck alert), 103.0% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (median 36 in both) | `make test` (test_kill_throughput) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles (architecture budget) | 32 cycles healthy and degraded (28 on a row hit), missed | `make test` (test_read_latency) |
-| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.946% of 100,000 through the ports (seed 91, on the tree before the last scheduler, issue and host changes); 99.970% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.942% of 100,000 through the ports (seed 91, 58 misses listed); 99.970% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
-| Rebuild progress against programmed share | within 5% | within 0.1% at shares 13, 32 and 64 in the rebuild bench; through the ports 0.0503 and 0.0292 lines per cycle against 0.0508 at SHARE 13, missed | `make test` (rebuild_unit, test_rebuild_share) |
-| Worst setup slack at 400 MHz, slow corner | no negative slack | -42.3 ns and 7,326 failing endpoints before placement, missed: the scheduler's stage-1 chain through all queue entries, then the host read return path (-1.38 ns) and the power-state gate (-67 ps); the scheduler is linked as a timing model | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | not yet run | `make pnr` |
+| Rebuild progress against programmed share | within 5% | within 0.1% at shares 13, 32 and 64 in the rebuild bench; through the ports within 0.2% at SHARE 13 and 32, and 0.1945 and 0.1974 lines per cycle against 0.2500 at SHARE 64, missed; the data bus is 47 to 56% busy once the walk runs | `make test` (rebuild_unit, test_rebuild_share) |
+| Worst setup slack at 400 MHz, slow corner | no negative slack | -285 ps and 350 failing endpoints before placement, missed: the scheduler's row pick back into its row command register; the scheduler is linked as a timing model, and the host, refresh and glue netlists predate their last changes | `make synth` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | sf_rebuild routed with no DRC violation, setup +337.5 and +596.8 ps, hold +16.2 and +18.3 ps at the slow and fast corners, and its routed netlist leaves reset with every output known; the other units not yet laid out | `make pnr` (PNR_UNIT=sf_rebuild) |
 
 | Check | Result |
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 15, rebuild 1, regs 14 and sched 21 runs); 85 of 88 top-level runs pass, and the three that fail are listed known issues (test_seq_throughput, test_rebuild_share, test_row_hammer seed 7) |
+| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 15, rebuild 1, regs 14 and sched 21 runs); 96 of 98 top-level runs pass, and the two that fail are listed known issues (test_seq_throughput, test_rebuild_share) |
 | `make mutants` | 26 rows; 23 run in CI (the rebuild unit's rows 23, 28 and 36 wait until its own tests pass). 19 killed, rows 8 and 14 survive under their waivers, rows 32 and 33 survive as listed known issues, and four rows whose lines were rewritten await their replacements |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
-| `make formal` | decoder check of depth 5 passes for one failed device and for two marked devices, and its SVA form passes in Verilator |
+| `make formal` | maintenance write-back dirty check proved without a bound; decoder check of depth 5 passes for one failed device and for two marked devices; the SVA forms of both pass in Verilator |
 
 `.ci/run` from a fresh clone takes about 26 minutes on eight cores, planted
 faults included. Its two-core time has not been measured (see Known issues).
@@ -131,10 +132,11 @@ Prerequisites:
 | `make mutants` | planted one-line RTL faults, each run against its test |
 | `make coverage` | line, branch and cover-point coverage of the unit benches and the top-level suite |
 | `make model` | Murphi models of alert replay and the rebuild watermark |
-| `make formal` | SymbiYosys check of the channel decoder, and the same properties as SVA in Verilator |
+| `make formal` | SymbiYosys proof of the maintenance dirty check and bounded check of the channel decoder, with the same properties as SVA in Verilator |
+| `make test-long` | the full rebuild walk of the smallest population (about 2.5 hours) |
 | `make beyond-design` | 100,000 beyond-design trials through the AXI ports |
 | `make synth` | every unit synthesized on ASAP7, then linked and timed as one block at the slow corner |
-| `make pnr` | place and route with the stock OpenROAD flow, unit by unit from one config and SDC |
+| `make pnr` | place and route with the stock OpenROAD flow, unit by unit from one config and SDC (`PNR_UNIT` selects the units, `PNR_GATE` those whose routed netlist gets the reset check in Icarus) |
 
 `make synth` runs Yosys and OpenROAD one unit at a time and OpenSTA on the
 linked block, with the schedulers entering it as timing models (see
@@ -143,9 +145,11 @@ Synthesis and timing).
 40,000 cells.
 
 CI runs `.ci/run`, which installs what it needs and runs `make ci` on `JOBS`
-cores (all of them by default): lint, elab and the top-level suite side by
-side with the unit benches, then the planted faults. Each stage prints its
-wall and CPU time. Build output goes to `build/` (`BUILD=` moves it).
+cores (all of them by default): lint, elab, the formal checks and the
+top-level suite side by side with the unit benches, then the planted faults
+and the coverage report. The benches and the top-level testbench are built
+once, with coverage on. Each stage prints its wall and CPU time. Build output
+goes to `build/` (`BUILD=` moves it).
 
 ## Layout
 
