@@ -122,9 +122,9 @@ Not yet verified or measured
        has no proof and is checked by its assertions and the testbench's
        replay check in simulation only.
    * - Coverage
-     - Unit benches, the scheduler bench and 76 of the 98 top-level runs,
-       built with coverage, gave 99.4% of lines and 98.2% of branches over
-       the whole RTL and hit 98 of 106 cover points. The eight cover points
+     - The last ``.ci/run`` built every bench and the top-level suite with
+       coverage on and measured 99.4% of lines and 98.2% of branches over the
+       whole RTL, and 97 of 105 cover points. The eight cover points
        never hit are listed in ``dv/tests/known_issues.txt`` with their
        reasons. CI now builds its benches and the top-level testbench with
        coverage on and reports from those runs.
@@ -146,11 +146,14 @@ Not yet verified or measured
        sf_host meets timing alone with +766 ps and every other unit with at
        least +713 ps. Three rounds of fixes were made.
    * - CI run time on two cores
-     - CI now also runs ``make formal`` and builds every bench with coverage
-       on. From the CPU time of its stages (about 11,300 s) a two-core run
-       should take about 95 minutes, which is inside two hours but not far
-       inside. The planted faults of the scheduler bench use about 3,500 s of
-       it. A two-core run has not been measured.
+     - The last ``.ci/run`` (coverage builds, formal checks and all 30
+       planted faults) took 74 minutes on eight cores shared with other runs
+       and used about 362 minutes of CPU time: planted faults 166, top-level
+       suite 118 and unit benches 67. A two-core run would therefore take
+       about three hours, which exceeds the two hours the requirements allow.
+       The scheduler bench's rows (five runs of its full regression for the
+       surviving and waived rows) and the unoptimized host bench runs of the
+       planted faults are the largest parts. Not measured on two cores.
    * - Planted faults
      - The table holds 30 rows. Rows 39 to 43 replaced rows 1, 3, 35, 37 and
        28, whose lines were rewritten. Rows 8 and 14 survive under their

@@ -106,13 +106,14 @@ parameter set.
 | `make elab` | pass |
 | `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 15, rebuild 1, regs 14 and sched 21 runs); 96 of 98 top-level runs pass, and the two that fail are listed known issues (test_seq_throughput, test_rebuild_share) |
 | `make mutants` | 30 rows, all run in CI: rows 8 and 14 survive under their waivers, rows 23 and 36 are proved equivalent by eqy, rows 32, 33 and 40 survive as listed known issues (row 40, new, failed the last `.ci/run` before it was listed), every other row is killed |
-| coverage (in `make ci`) | 99.4% of lines, 98.2% of branches and 98 of 106 cover points over the unit benches, the scheduler bench and 76 of 98 top-level runs; the eight missed cover points are listed |
+| coverage (in `make ci`) | 99.4% of lines, 98.2% of branches and 97 of 105 cover points over every bench and the top-level suite; the eight missed cover points are listed |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
 | `make formal` | maintenance write-back dirty check proved without a bound; decoder check of depth 5 passes for one failed device and for two marked devices; the SVA forms of both pass in Verilator |
 
 `.ci/run` from a fresh clone took about 75 minutes on eight cores shared with
 other runs, coverage builds, formal checks and planted faults included. Its
-two-core time has not been measured (see Known issues).
+CPU time of about 362 minutes puts a two-core run near three hours, above the
+two hours allowed (see Known issues).
 
 ## Running
 
