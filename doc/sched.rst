@@ -393,9 +393,9 @@ Results
 =======
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 23 fixed seeds with ``+verilator+rand+reset+2``. The sparse and
+and runs 24 fixed seeds with ``+verilator+rand+reset+2``. The sparse and
 throughput runs take 20,000 cycles, the random runs 14,000 and the retry,
-``retry_write`` and ``late_enable`` runs 10,000.
+``retry_write``, ``collide`` and ``late_enable`` runs 10,000.
 The two ``sparse`` runs send a read every 12 cycles and a write every 25 on
 average to two ranks with a power-down timer of 1 to 6 cycles, so requests
 keep arriving while a rank is on its way into power-down or a pull-in.
@@ -408,11 +408,17 @@ lines, plus maintenance steps. Even seeds park rank 1 in self-refresh for 1,500
 of every 8,000 cycles, each random run quiesces once, and the retry runs stop
 the pick about every 2,000 cycles and return everything in the window. The
 ``retry_write`` runs start a retry shortly after write commands, so that
-returned writes are common, and the ``late_enable`` runs hold ``CTRL.ENABLE``
+returned writes are common. The ``collide`` run is a random run that offers
+a maintenance step in 20% of cycles, the highest rate the random runs draw.
+In every cycle in which a step's data arrives and a write-back is due, it
+sends a host read of that step's line when the read port is ready and a
+return slot is free, so that the read and the write-back meet in the enqueue
+stage and the read must wait for the write-back's WR. It fails when it sent
+no such read (it sends 485 on its seed). The ``late_enable`` runs hold ``CTRL.ENABLE``
 clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
 
-All 23 runs end with zero timing violations and zero scoreboard errors, every
+All 24 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
 acknowledge every bank was closed and no column command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four

@@ -512,7 +512,8 @@ marks.
 
 ``sched_unit`` drives sf_sched and sf_refresh against a bank-state reference:
 every timing register at its minimum and at random values, read-after-write
-and write-after-write blockers including maintenance writes, replay returns,
+and write-after-write blockers including maintenance writes (also a read
+that meets a write-back in the enqueue stage), replay returns,
 the write drain watermarks, the age cap, refresh postpone and pull-in, RAA
 blocking and the hot-row tracker.
 
@@ -620,7 +621,7 @@ unit benches under ``make test`` are:
 Bench       Tests   Notes
 =========== ======= ================================================
 ecc_unit    8       includes the 400,000 beyond-design trials
-sched_unit  23      includes random legal timing sets
+sched_unit  24      includes random legal timing sets
 host_unit   4
 issue_unit  16
 regs_unit   16      includes join_handshake and player_rewind

@@ -35,6 +35,12 @@ run() {
   local log="${BUILD}/${name}.log"
   local start=${SECONDS}
   timeout 600 "${BUILD}/obj/tb_sched" +verilator+rand+reset+2 "$@" > "${log}" 2>&1
+  local code=$?
+  # A wall-clock time-out is no result, so it is said so apart from a failing check
+  if (( code == 124 )); then
+    echo "wall-clock time-out after 600 s" >> "${log}"
+    echo "  ${name}: wall-clock time-out after 600 s"
+  fi
   grep -E "^(RESULT|ERROR|TIMING|sched bench)|Assertion failed" "${log}" | head -n 12 | sed "s/^/  ${name}: /"
   if grep -q "^PASS" "${log}" && ! grep -q "Assertion failed" "${log}"; then
     echo "PASS ${name} ($((SECONDS - start)) s)"
@@ -72,6 +78,10 @@ done
 for seed in 14 15; do
   run "retry_write_${seed}" +mode=random +seed=${seed} +verilator+seed+${seed} +cycles=10000 +retry_write
 done
+
+# A host read of a step's line in the cycle the step's data arrives meets the write-back in the
+# enqueue stage, and must not go out before it
+run collide_24 +mode=random +seed=24 +verilator+seed+24 +cycles=10000 +collide
 
 # Power-down and self-refresh programmed before enable, which holds them off
 for seed in 16 17; do

@@ -33,6 +33,12 @@ module tb_sched;
   bit    debug;
   bit    debug_writes;
   bit    retry_write;
+  // +collide: a host read of a step's line in the cycle its data arrives, so that the read meets
+  // the write-back in the enqueue stage and must wait for it
+  bit    collide;
+  bit    collide_due;
+  longint collide_line;
+  int    collisions;
   int    late_enable;
 
   // ---------------------------------------------------------------------------
@@ -966,6 +972,10 @@ module tb_sched;
         last_write[line]          = next_uid;
         next_uid++;
         steps[line].expect_result = mdb_wr_ue ? MNT_UE : MNT_WRITTEN;
+        if (collide && generating) begin
+          collide_due  = 1'b1;
+          collide_line = line;
+        end
       end else begin
         steps[line].expect_result = MNT_DIRTY;
       end
@@ -973,7 +983,7 @@ module tb_sched;
 
     if (!generating) return;
 
-    if (rd_req_ready && ($urandom % 100) < rd_rate && (!hold || mix_read_room())) begin
+    if (rd_req_ready && (collide_due || ($urandom % 100) < rd_rate) && (!hold || mix_read_room())) begin
       free_slot = -1;
       for (int i = 0; i < RrbDepth; i++) begin
         int s;
@@ -981,7 +991,10 @@ module tb_sched;
         if (!rds[s].busy && free_slot < 0) free_slot = s;
       end
       if (free_slot >= 0) begin
-        if (mode == "seq" || mix) begin
+        if (collide_due) begin
+          a = dram_addr_t'(collide_line);
+          collisions++;
+        end else if (mode == "seq" || mix) begin
           a = seq_addr(seq_pos);
           seq_pos++;
         end else begin
@@ -1003,6 +1016,7 @@ module tb_sched;
         reads_sent++;
       end
     end
+    collide_due = 1'b0;
 
     if (mnt_req_ready && mnt_rate > 0 && ($urandom % 100) < mnt_rate) begin
       a = random_addr();
@@ -1332,6 +1346,10 @@ module tb_sched;
     debug = $test$plusargs("debug");
     debug_writes = $test$plusargs("debug_writes");
     retry_write = $test$plusargs("retry_write");
+    collide = $test$plusargs("collide");
+    collide_due = 1'b0;
+    collide_line = 0;
+    collisions = 0;
     if (!$value$plusargs("late_enable=%d", late_enable)) late_enable = 0;
     void'($urandom(seed_value));
 
@@ -1450,6 +1468,7 @@ module tb_sched;
       rd_rate            = rnd(20, 100);
       wr_rate            = rnd(20, 100);
       for (int i = 0; i < 16; i++) hot[i] = longint'(random_addr());
+      if (collide) mnt_rate = 20;
     end
     if (late_enable > 0) begin
       scfg.pd_idle = 12'd16;
@@ -1555,6 +1574,10 @@ module tb_sched;
       $display("RESULT data_bus_utilization=%0.3f", util);
     end
     $display("RESULT pde=%0d pulled_in_refs=%0d", pde_count, pullin_count);
+    if (collide) begin
+      $display("RESULT reads_with_step_data=%0d", collisions);
+      if (collisions == 0) fail("no read was sent in a cycle with step data");
+    end
     if (mode == "closed") begin
       $display("RESULT act_rate=%0.3f bound=%0.3f ratio=%0.3f", act_rate, bound, act_rate / bound);
     end
