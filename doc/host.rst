@@ -302,7 +302,9 @@ Lines checked per seed                      about 19,000
 
 The fairness phase catches a pick that always searches from entry 0. With
 the prefix OR of the start mask turned into an AND (planted fault 40, run
-before the smear moved into ``sf_smear`` and the row left the table), ports
-2 and 3 were passed over about 2,890 times in a row on seed 1.
+while the smear was still part of the pick), ports 2 and 3 were passed over
+about 2,890 times in a row on seed 1. The same fault now sits in the common
+``sf_smear`` as planted fault 57. There it reaches every find-first as well,
+and the free-list count assertion fails before the fairness phase.
 
 The bench does not cover ENABLE cleared with traffic in flight.

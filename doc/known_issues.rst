@@ -162,11 +162,17 @@ Not yet verified or measured
        length and the column exemption of a fresh row), and ``make synth``
        has not been run on it.
    * - Planted faults
-     - The table holds 30 rows. Row 40 left when its line moved into the
-       common smear module, and row 44 (host free list) replaced it. Rows 8
-       and 14 survive under their waivers, rows 23 and 36 are proved
-       equivalent by eqy, and every other row is killed by its named run in
-       ``.ci/run``, rows 32 and 33 by the scheduler bench's sparse run.
+     - The table holds 43 rows, numbered up to 57, all run in ``.ci/run``
+       (the numbers of rows that left are not used again). Rows 45 to 57 bring
+       back the faults of thirteen rows that had left the table when their
+       lines were rewritten, each on the line that now does the same job.
+       The fourteenth, row 35 (the aligner's full flag), has no such line,
+       because the aligner no longer has a full flag. Rows 8 and 14 survive
+       under their two waivers (a PPD check that never fires for a legal
+       DDR5 timing set; write-data lanes loaded while their enable is low,
+       which the PHY never samples). They are faults a test can't reach,
+       not proved equivalent. Rows 23 and 36 are proved equivalent by eqy.
+       Every other row is killed by its named run.
    * - Place and route
      - ``make pnr`` has laid out sf_rebuild (``PNR_UNIT=sf_rebuild``): 7,260
        cells, routed with no open net and no DRC violation, setup slack

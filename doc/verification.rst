@@ -235,17 +235,24 @@ a failing check of its own, or leaves no exit code, counts as failed.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and
-15 in data logic, each with the one run that must catch it. That is a named
-run of a unit bench (``sched_unit:closed_1rank``) wherever a bench reaches the
-line, or ``top:<test>`` for a top-level test. Every bench script takes
-``RUN_ONLY=<run>`` and then runs that run alone, or fails when it has no run
-of that name. ``make mutants`` applies each fault to a copy of the repository,
-builds the bench with the usual optimization and runs the named run once. A
-fault that survives fails the target unless it is one of at most two waived
-in ``dv/mutants/waivers.txt``, each with its reason, or is proved equivalent
-by its eqy proof. The rows of a unit join CI once the unit's own tests pass
-(``enabled_units.txt``).
+``dv/mutants/mutants.tsv`` holds 43 one-line faults, numbered 1 to 57, each
+with the one run that must catch it. Rows 1 to 44 were drawn at random, the
+first 30 of them 15 in control logic and 15 in data logic. Fourteen of those
+left the table when their lines were rewritten. Rows 45 to 57 bring back
+thirteen of their faults, each on the line that now does the same job; the
+fourteenth, the aligner's full flag, has no such line any more.
+``dv/mutants/README.rst`` lists them. No row leaves the table any more. The
+run of a row is a named run of a unit bench (``sched_unit:closed_1rank``)
+wherever a bench reaches the line, or ``top:<test>`` for a top-level test.
+Every bench script takes ``RUN_ONLY=<run>`` and then runs that run alone, or
+fails when it has no run of that name. ``make mutants`` applies each fault to
+a copy of the repository, builds the bench with the usual optimization and
+runs the named run once. A fault that survives fails the target unless it is
+one of at most two waived in ``dv/mutants/waivers.txt``, each with its reason,
+or is proved equivalent by its eqy proof. A build error, a wall-clock time-out
+or a failure that is already a listed known issue is no kill. CI runs the
+whole table, and the target ends with the counts of rows run, killed, proved
+equivalent, waived, known survivors and not killed.
 
 A copy is built exactly like its bench in the test stage, optimized and with
 the coverage options, and with ``SF_ROOT`` set to ``.`` from its own root

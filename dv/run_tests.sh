@@ -75,7 +75,7 @@ run_one() {
     line="PASS $name seed $seed ($seconds s)"
   else
     reason="$(grep -m 1 "^TEST FAILED" "$log" | cut -c 1-200)"
-    [ $code -eq 124 ] && reason="time-out after $limit s"
+    [ $code -eq 124 ] && reason="wall-clock time-out after $limit s"
     [ -z "$reason" ] && reason="exit $code, no result line"
     line="FAIL $name seed $seed ($seconds s): $reason"
   fi

@@ -124,18 +124,20 @@ def draw(args):
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
 
-    # A row whose line was rewritten leaves the table before the draw, and its id is not reused
+    # No row ever leaves the table. A row whose line was rewritten stops the draw, and its fault is
+    # moved by hand onto the line that now does the same job.
     next_id = 1 + max([int(r["id"]) for r in rows] or [0])
-    kept = []
+    lost = []
     for row in rows:
         path = ROOT / row["file"]
         lines = path.read_text().splitlines() if path.exists() else []
         number = int(row["line"])
-        if (number <= len(lines) and lines[number - 1] == row["old"]) or lines.count(row["old"]) == 1:
-            kept.append(row)
-        else:
-            print(f"row {row['id']} leaves the table: its line is gone")
-    rows = kept
+        if not ((number <= len(lines) and lines[number - 1] == row["old"]) or lines.count(row["old"]) == 1):
+            lost.append(row["id"])
+    if lost:
+        print(f"rows {' '.join(lost)} no longer find their line: move each fault onto the line that now "
+              "does its job before drawing", file=sys.stderr)
+        return 1
 
     # A row's line may have moved since its draw, so its text marks it as taken too
     taken = {(r["file"], r["line"]) for r in rows} | {(r["file"], r["old"]) for r in rows}
@@ -194,7 +196,8 @@ def draw(args):
 COST = ["top", "sched_unit", "ecc_unit", "regs_unit", "issue_unit", "host_unit", "rebuild_unit"]
 
 # Lines that mean the test never ran, so its failure is no kill
-NO_RESULT = ("Exiting due to", "No such file", "FAIL build", "make: ***", "no such run")
+NO_RESULT = ("Exiting due to", "No such file", "FAIL build", "make: ***", "no such run",
+             "wall-clock time-out")
 
 
 def run_test(copy, test, build):
@@ -248,7 +251,6 @@ def known_failures():
 
 
 def run(args):
-    enabled = set((ROOT / "dv" / "mutants" / "enabled_units.txt").read_text().split())
     waived = {}
     waiver_file = ROOT / "dv" / "mutants" / "waivers.txt"
     if waiver_file.exists():
@@ -274,14 +276,9 @@ def run(args):
         return 1
     shutil.rmtree(build / "ecc_vectors", ignore_errors=True)
     start = time.time()
-    killed, equivalent, bad = 0, 0, []
-    if args.ids:
-        chosen = [row for row in rows if row["id"] in args.ids.split(",")]
-    else:
-        chosen = [row for row in rows if row["unit"] in enabled]
-        for row in rows:
-            if row["unit"] not in enabled:
-                print(f"mutant {row['id']:>2} {row['unit']:<8} not run: unit not yet enabled")
+    killed, equivalent, waived_count, known_count, bad = 0, 0, 0, 0, []
+    # The whole table runs unless rows are picked by hand
+    chosen = [row for row in rows if row["id"] in args.ids.split(",")] if args.ids else rows
     results = run_rows(chosen, build, args.jobs, args.keep)
     for row in chosen:
         outcome, seconds = results[row["id"]]
@@ -294,15 +291,18 @@ def run(args):
         elif outcome == "equivalent":
             equivalent += 1
             status += " (proved by eqy)"
-        elif row["id"] in waived:
+        elif outcome == "survived" and row["id"] in waived:
+            waived_count += 1
             status += f" (waived: {waived[row['id']]})"
-        elif row["id"] in known and not (PROOFS / f"{row['id']}.eqy").exists():
+        elif outcome == "survived" and row["id"] in known and not (PROOFS / f"{row['id']}.eqy").exists():
+            known_count += 1
             status += f" (known issue: {known[row['id']]})"
         else:
             bad.append(row["id"])
         print(f"mutant {row['id']:>2} {row['unit']:<8} {row['kind']:<7} {status:<9} {row['file']}:{number} "
               f"by {row['test']} ({seconds:.0f} s)")
-    print(f"{killed} killed, {equivalent} proved equivalent, {len(bad)} not killed: "
+    print(f"{len(chosen)} of {len(rows)} rows run: {killed} killed, {equivalent} proved equivalent, "
+          f"{waived_count} waived, {known_count} known survivors, {len(bad)} not killed: "
           f"{' '.join(bad) if bad else 'none'}, {time.time() - start:.0f} s")
     return 1 if bad else 0
 
@@ -434,7 +434,7 @@ def main():
     r.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     r.add_argument("--jobs", type=int, default=2)
     r.add_argument("--keep", action="store_true")
-    r.add_argument("--ids", help="comma-separated rows to run, enabled or not")
+    r.add_argument("--ids", help="comma-separated rows to run, all if none")
     p = sub.add_parser("prove")
     p.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     p.add_argument("--jobs", type=int, default=2)
