@@ -263,7 +263,12 @@ ccache. The copies' coverage data is thrown away. The top-level testbench, the
 scheduler bench and the scheduler's copies are compiled at ``-O1`` rather
 than Verilator's default ``-Os``. Their flattened models are the largest C++
 of the project, and ``-O1`` builds them in under half the time while their
-runs stay within a few percent as fast.
+runs stay within a few percent as fast. Both are also split into functions
+and files of at most 3,000 statements, which cuts the CPU time of their
+builds by about a quarter and a fifth. Coverage is collected over the RTL
+alone: ``dv/coverage.vlt`` turns it off in the testbenches and the PHY and
+DIMM models, which makes the top-level build about an eighth cheaper and
+leaves the report unchanged.
 
 Coverage
 --------

@@ -29,10 +29,12 @@ if ! python3 "$SF_ROOT/scripts/gen_tb_tables.py" "$build/gen" > "$build/gen.log"
 fi
 
 # gcc at -O1 builds the testbench in well under half the time of Verilator's default -Os, and
-# the runs are about as fast
+# the runs are about as fast. Functions and files split at 3,000 statements build in about a
+# quarter less CPU time than at Verilator's default, with the runs as fast.
 start=$(date +%s)
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+    --output-split 3000 --output-split-cfuncs 3000 \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$jobs" \
     -f "$SF_ROOT/dv/tb/tb.f" +incdir+"$build/gen" --top-module tb_top \
     -Mdir "$build/obj" -o Vtb_top > "$build/build.log" 2>&1; then

@@ -12,7 +12,7 @@ import subprocess
 import sys
 import time
 
-from run_coverage import WRAPPER
+from run_coverage import COVERAGE_VLT, WRAPPER
 from run_suite import BENCH_JOBS
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -318,7 +318,8 @@ def coverage_builds(build):
     data.mkdir(parents=True)
     wrapper = build / "bin" / "verilator"
     wrapper.parent.mkdir(parents=True, exist_ok=True)
-    wrapper.write_text(WRAPPER.replace("REAL", real).replace("DATA", str(data)))
+    wrapper.write_text(WRAPPER.replace("REAL", real).replace("DATA", str(data))
+                       .replace("CONFIG_VLT", str(COVERAGE_VLT)))
     wrapper.chmod(0o755)
     os.environ["PATH"] = f"{wrapper.parent}:{os.environ['PATH']}"
     return True

@@ -20,8 +20,9 @@ EXCLUDED = {
 }
 
 # The unit benches call verilator themselves. A wrapper placed first on PATH adds the coverage
-# options and swaps each built binary for a script that gives every run its own data file,
+# options, with dv/coverage.vlt keeping the points to the RTL, and swaps each built binary for a script that gives every run its own data file,
 # because a run otherwise writes coverage.dat in its working folder and the next run overwrites it.
+COVERAGE_VLT = ROOT / "dv" / "coverage.vlt"
 WRAPPER = r"""#!/usr/bin/env bash
 args=("$@")
 folder=obj_dir
@@ -35,7 +36,7 @@ for ((i = 0; i < ${#args[@]}; i++)); do
     --lint-only) exec "REAL" "$@" ;;
   esac
 done
-"REAL" --coverage-line --coverage-user "$@" || exit
+"REAL" --coverage-line --coverage-user "CONFIG_VLT" "$@" || exit
 binary="$folder/${output:-V$top}"
 case "$output" in /*) binary=$output ;; esac
 # A build that was up to date left the previous wrapper in place
@@ -184,7 +185,8 @@ def main():
         only = ["--time-scale", str(args.time_scale)] + (["--only", args.only] if args.only else [])
         wrapper = build / "bin" / (args.only or "all") / "verilator"
         wrapper.parent.mkdir(parents=True, exist_ok=True)
-        wrapper.write_text(WRAPPER.replace("REAL", real).replace("DATA", str(data)))
+        wrapper.write_text(WRAPPER.replace("REAL", real).replace("DATA", str(data))
+                           .replace("CONFIG_VLT", str(COVERAGE_VLT)))
         wrapper.chmod(wrapper.stat().st_mode | stat.S_IXUSR | stat.S_IXGRP | stat.S_IXOTH)
 
         # Coverage builds share no objects with the plain ones

@@ -9,9 +9,12 @@ JOBS=${JOBS:-2}
 mkdir -p "${BUILD}"
 
 # The flattened scheduler is a very large C++ model. gcc builds it at -O1 in well under half the
-# time it takes at Verilator's default -Os, and the runs are within a few percent as fast
+# time it takes at Verilator's default -Os, and the runs are within a few percent as fast.
+# Functions and files split at 3,000 statements build in about a fifth less CPU time than at
+# Verilator's default, and the runs lose about 5%.
 if ! verilator --binary --timing --assert -j "${JOBS}" \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+    --output-split 3000 --output-split-cfuncs 3000 \
     -Wno-fatal -Wno-lint -Wno-style \
     -f "${SF_ROOT}/dv/unit/sched/sched_tb.f" \
     --top-module tb_sched -Mdir "${BUILD}/obj" -o tb_sched > "${BUILD}/build.log" 2>&1; then
