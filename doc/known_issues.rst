@@ -69,6 +69,18 @@ Not working as specified
        left the sequential mix at 74.8% and the full-rate mix with 32 reads
        per port at 70.3%, so the longer read phase was kept. Why it moves
        this mean has not been looked into.
+   * - Read phase ended by the high watermark while reads are over age
+     - Found by reading ``sf_sched_mode``, not by a test. The high-watermark
+       turn from reads to writes waits for ``min_batch`` reads and for as
+       many reads as the last write batch, but not for the four minimum
+       batches that the Scheduler and refresh specification (section Modes
+       and page policy) gives a mode whose own side holds over-age requests.
+       When reads are over the age cap and the last write batch
+       was shorter than four minimum batches, the read phase can therefore
+       end early. The conforming rule adds the same patience term that the
+       other turns have. It changes the throughput figures, so it waits for
+       a scheduler change that measures test_seq_throughput, test_full_rate
+       and test_kill_channel again. No test shows the case.
 
 Limits of the design
 ====================
