@@ -105,8 +105,8 @@ parameter set.
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 16, rebuild 1, regs 16 and sched 23 runs); 122 of 128 top-level runs pass, and the six that fail are listed known issues (test_seq_throughput, test_rebuild_share, test_rebuild_share_mix, test_rb2_full_rate_rebuild, test_random_closed_page seed 1, test_kill_channel seed 14) |
-| `make mutants` | 30 rows: 26 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their waivers |
+| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 16, rebuild 1, regs 16 and sched 24 runs); 122 of 128 top-level runs pass, and the six that fail are listed known issues (test_seq_throughput, test_rebuild_share, test_rebuild_share_mix, test_rb2_full_rate_rebuild, test_random_closed_page seed 1, test_kill_channel seed 14) |
+| `make mutants` | the whole table of 43 rows: 39 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers; rows 45 to 57 bring back the faults of rows that had left the table |
 | coverage (in `make ci`) | 98.9% of lines, 97.7% of branches and 107 of 111 cover points over every bench and the top-level suite; the four missed cover points are listed |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
 | `make formal` | maintenance write-back dirty check proved without a bound; replay buffer proved without a bound to neither drop nor duplicate a command (depth 4); decoder check of depth 5 passes for one failed device and for two marked devices; the SVA forms pass in Verilator |
