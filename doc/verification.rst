@@ -436,7 +436,7 @@ per task with the result, engine, bound and time::
 
 and fails when any task ends in anything but PASS, a timeout included
 (``SF_FORMAL_TIMEOUT``, 240 s per task by default), or when a tool is
-missing. In the eight-core ``.ci/run`` the whole target took 230 s beside
+missing. In the eight-core ``.ci/run`` the whole target took 135 s beside
 the other stages, its tasks running one after another. The decoder checks
 and their Verilator bench take most of that, and the maintenance and replay
 proofs take under a minute each.

@@ -156,8 +156,12 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 
 | CI run, clean clone, empty HOME | Target | Wall time | CPU time |
 |---|---|---|---|
-| eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 24.2 minutes (1449 s) | 151 minutes |
-| two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 76.8 minutes (4607 s) | 153 minutes |
+| eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 14.1 minutes (844 s) | 91 minutes |
+| two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 45.9 minutes (2753 s) | 92 minutes |
+
+Both runs passed with 305 passed and 0 failed. During the first 17 minutes
+of the two-core run the other six cores ran a second `.ci/run` of the same
+tree (`JOBS=6 taskset -c 2-7`, 1030 s).
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
 hand. The full rebuild walk takes about 100 million cycles, more than a day,
