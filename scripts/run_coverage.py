@@ -20,8 +20,9 @@ EXCLUDED = {
 }
 
 # The unit benches call verilator themselves. A wrapper placed first on PATH adds the coverage
-# options, with dv/coverage.vlt keeping the points to the RTL, and swaps each built binary for a script that gives every run its own data file,
-# because a run otherwise writes coverage.dat in its working folder and the next run overwrites it.
+# options, with dv/coverage.vlt keeping the points to the RTL, and swaps each built binary for a
+# script that gives every run its own data file, because a run otherwise writes coverage.dat in
+# its working folder and the next run overwrites it.
 COVERAGE_VLT = ROOT / "dv" / "coverage.vlt"
 WRAPPER = r"""#!/usr/bin/env bash
 args=("$@")
