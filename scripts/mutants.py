@@ -12,7 +12,7 @@ import subprocess
 import sys
 import time
 
-from run_coverage import COVERAGE_VLT, WRAPPER
+from run_coverage import wrapper_text
 from run_suite import BENCH_JOBS
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -102,6 +102,16 @@ def candidates(unit):
     return lines
 
 
+def locate(row, lines):
+    """Line number of the row's line in lines (text without line ends), or None when it is gone.
+    Edits above the line move it, and a unique identical line is the same line."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def mutate(text, index):
     code, _, comment = text.partition("//")
     for pattern, replacement in OPERATORS[index:] + OPERATORS[:index]:
@@ -130,9 +140,7 @@ def draw(args):
     lost = []
     for row in rows:
         path = ROOT / row["file"]
-        lines = path.read_text().splitlines() if path.exists() else []
-        number = int(row["line"])
-        if not ((number <= len(lines) and lines[number - 1] == row["old"]) or lines.count(row["old"]) == 1):
+        if locate(row, path.read_text().splitlines() if path.exists() else []) is None:
             lost.append(row["id"])
     if lost:
         print(f"rows {' '.join(lost)} no longer find their line: move each fault onto the line that now "
@@ -318,8 +326,7 @@ def coverage_builds(build):
     data.mkdir(parents=True)
     wrapper = build / "bin" / "verilator"
     wrapper.parent.mkdir(parents=True, exist_ok=True)
-    wrapper.write_text(WRAPPER.replace("REAL", real).replace("DATA", str(data))
-                       .replace("CONFIG_VLT", str(COVERAGE_VLT)))
+    wrapper.write_text(wrapper_text(real, data))
     wrapper.chmod(0o755)
     os.environ["PATH"] = f"{wrapper.parent}:{os.environ['PATH']}"
     return True
@@ -358,13 +365,9 @@ def make_copy(row, copy, parts=("rtl", "dv", "scripts", "sw")):
         shutil.copytree(ROOT / part, copy / part)
     target = copy / row["file"]
     content = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(content) or content[number - 1].rstrip("\n") != row["old"]:
-        # Edits above the line move it; a unique identical line is the same line
-        matches = [i + 1 for i, text in enumerate(content) if text.rstrip("\n") == row["old"]]
-        if len(matches) != 1:
-            return False
-        number = matches[0]
+    number = locate(row, [text.rstrip("\n") for text in content])
+    if number is None:
+        return False
     content[number - 1] = row["new"] + "\n"
     target.write_text("".join(content))
     return True

@@ -48,6 +48,12 @@ chmod +x "$binary"
 """
 
 
+def wrapper_text(real, data):
+    """The wrapper for the verilator at real, writing the runs' coverage data into data."""
+    return (WRAPPER.replace("REAL", real).replace("DATA", str(data))
+            .replace("CONFIG_VLT", str(COVERAGE_VLT)))
+
+
 def parse(path):
     """Yields (fields, count) for every point of a Verilator coverage file."""
     for line in path.read_text(errors="replace").splitlines():
@@ -186,8 +192,7 @@ def main():
         only = ["--time-scale", str(args.time_scale)] + (["--only", args.only] if args.only else [])
         wrapper = build / "bin" / (args.only or "all") / "verilator"
         wrapper.parent.mkdir(parents=True, exist_ok=True)
-        wrapper.write_text(WRAPPER.replace("REAL", real).replace("DATA", str(data))
-                           .replace("CONFIG_VLT", str(COVERAGE_VLT)))
+        wrapper.write_text(wrapper_text(real, data))
         wrapper.chmod(wrapper.stat().st_mode | stat.S_IXUSR | stat.S_IXGRP | stat.S_IXOTH)
 
         # Coverage builds share no objects with the plain ones
