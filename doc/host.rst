@@ -127,9 +127,10 @@ minus one, the sum, or the sum plus one. A grant to another port below its
 floor uses one of its reserved slots, and a read-out from another port at or
 below its floor returns one.
 
-With the reset values (floors 16, caps 64) a port that reads alone takes 64
-slots in each group. When the other three start, each takes its 16 reserved
-slots and the last 16 go to whoever asks first. With floors 40, 8, 0
+With the reset values (floors 16, caps 80) a port that reads alone takes 80
+slots in each group, which is the group's 128 less the floors of the other
+three. When the other three start, each takes its 16 reserved slots, which
+the first port could never take, and no pooled slot is left. With floors 40, 8, 0
 and 24 and port 2 reading first with a cap of 50, port 2 stops at 50 because
 of its cap. When the others join, ports 0 and 3 fill their floors, port 1
 takes its 8 and then the 6 pooled slots left, and the group ends with 40, 14,

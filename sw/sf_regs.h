@@ -886,23 +886,23 @@
 
 /* HOST_CAP: Read return slots per port and group at most (RW) */
 #define SF_HOST_CAP_OFFSET                       0x0414u
-#define SF_HOST_CAP_RESET                        0x40404040u
+#define SF_HOST_CAP_RESET                        0x50505050u
 #define SF_HOST_CAP_PORT0_SHIFT                  0u
 #define SF_HOST_CAP_PORT0_WIDTH                  8u
 #define SF_HOST_CAP_PORT0_MASK                   0x000000FFu
-#define SF_HOST_CAP_PORT0_RESET                  0x40u
+#define SF_HOST_CAP_PORT0_RESET                  0x50u
 #define SF_HOST_CAP_PORT1_SHIFT                  8u
 #define SF_HOST_CAP_PORT1_WIDTH                  8u
 #define SF_HOST_CAP_PORT1_MASK                   0x0000FF00u
-#define SF_HOST_CAP_PORT1_RESET                  0x40u
+#define SF_HOST_CAP_PORT1_RESET                  0x50u
 #define SF_HOST_CAP_PORT2_SHIFT                  16u
 #define SF_HOST_CAP_PORT2_WIDTH                  8u
 #define SF_HOST_CAP_PORT2_MASK                   0x00FF0000u
-#define SF_HOST_CAP_PORT2_RESET                  0x40u
+#define SF_HOST_CAP_PORT2_RESET                  0x50u
 #define SF_HOST_CAP_PORT3_SHIFT                  24u
 #define SF_HOST_CAP_PORT3_WIDTH                  8u
 #define SF_HOST_CAP_PORT3_MASK                   0xFF000000u
-#define SF_HOST_CAP_PORT3_RESET                  0x40u
+#define SF_HOST_CAP_PORT3_RESET                  0x50u
 
 /* PHY_LAT: PHY latencies (RW) */
 #define SF_PHY_LAT_OFFSET                        0x0500u

@@ -139,10 +139,10 @@ REGISTERS = [
         ("PORT3", 24, 8, 16, "port 3"),
     ]),
     ("HOST_CAP", 0x414, "RW", "Read return slots per port and group at most", [
-        ("PORT0", 0, 8, 64, "port 0"),
-        ("PORT1", 8, 8, 64, "port 1"),
-        ("PORT2", 16, 8, 64, "port 2"),
-        ("PORT3", 24, 8, 64, "port 3"),
+        ("PORT0", 0, 8, 80, "port 0"),
+        ("PORT1", 8, 8, 80, "port 1"),
+        ("PORT2", 16, 8, 80, "port 2"),
+        ("PORT3", 24, 8, 80, "port 3"),
     ]),
     ("PHY_LAT", 0x500, "RW", "PHY latencies", [
         ("WRDATA_LAT", 0, 5, 8, "WR to write data, controller cycles, 3 or more"),

@@ -196,7 +196,7 @@ module sf_csr_regs
       32'h0000_2000,
       32'h0000_0000,
       32'h0000_000c,
-      32'h4040_4040
+      32'h5050_5050
   };
 
   // Timing sets, in timing_cfg_t field order

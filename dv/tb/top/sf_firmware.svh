@@ -16,7 +16,7 @@ class sf_firmware;
   int pd_idle        = 0;
   int sr_ranks       = 0;
   int slot_floor[4]  = '{16, 16, 16, 16};
-  int slot_cap[4]    = '{64, 64, 64, 64};
+  int slot_cap[4]    = '{80, 80, 80, 80};
   int rd_lat_max     = 24;
   int alert_window   = 24;
   int ca_window      = 12;

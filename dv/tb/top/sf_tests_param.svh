@@ -805,7 +805,7 @@ class test_seq_throughput extends sf_param_test_base;
     env.fw.age_cap     = 512;
     env.fw.page_policy = 2;
     env.fw.slot_floor  = '{16, 16, 16, 16};
-    env.fw.slot_cap    = '{64, 64, 64, 64};
+    env.fw.slot_cap    = '{80, 80, 80, 80};
   endfunction
 
   task body();

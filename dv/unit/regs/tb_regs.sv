@@ -348,7 +348,7 @@ module tb_regs;
   task automatic test_host_slots();
     begin_test("host_slots");
     for (int p = 0; p < NumPorts; p++) begin
-      check(host_cfg.rd_floor[p] == 8'd16 && host_cfg.rd_cap[p] == 8'd64,
+      check(host_cfg.rd_floor[p] == 8'd16 && host_cfg.rd_cap[p] == 8'd80,
             $sformatf("port %0d floor and cap at reset", p));
     end
     wr(16'h0414, 32'h80ff_0102);
@@ -364,9 +364,9 @@ module tb_regs;
           && host_cfg.rd_floor[3] == 8'h00, "rd_floor follows HOST_FLOOR");
     check(host_cfg.rd_cap[3] == 8'h55, "HOST_FLOOR leaves rd_cap alone");
     wr(16'h0410, 32'h1010_1010);
-    wr(16'h0414, 32'h4040_4040);
+    wr(16'h0414, 32'h5050_5050);
     expect_read(16'h0410, 32'h1010_1010, "HOST_FLOOR restored");
-    expect_read(16'h0414, 32'h4040_4040, "HOST_CAP restored");
+    expect_read(16'h0414, 32'h5050_5050, "HOST_CAP restored");
     end_test();
   endtask
 
