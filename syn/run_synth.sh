@@ -69,6 +69,7 @@ synth_variant() {
     read_slang -D SYNTHESIS -D SF_ASAP7_MACROS -f $root/rtl/sf_top.f --top $unit --keep-hierarchy $*
     synth -top $unit -noabc
     $map_cells
+    tee -q -o $dir/stat_modules.txt stat $liberty_args $macro_stat
     flatten
     opt_clean -purge
     rename -top $name

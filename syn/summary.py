@@ -8,6 +8,7 @@ from collections import Counter
 from pathlib import Path
 
 WORST_ENDPOINTS = 20
+PER_MODULE = ("sf_sched", "sf_host")
 ENDPOINT_LINE = re.compile(r"^(\S+) \((\S+)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)")
 
 
@@ -43,6 +44,26 @@ def read_counts(path):
             sys.exit(f"{key} is missing from {path}")
         values[key] = float(match.group(1))
     return int(values["cells"]), values["area_um2"]
+
+
+def module_cells(path):
+    """Mapped cells per submodule before flattening, summed over its instances."""
+    totals = Counter()
+    instances = Counter()
+    module = None
+    for line in need(path).splitlines():
+        header = re.match(r"^=== (.+) ===$", line)
+        if header:
+            module = None if header.group(1) == "design hierarchy" else header.group(1).split("$")[0]
+            continue
+        match = re.match(r"^\s+(\d+) cells$", line)
+        if module and match:
+            totals[module] += int(match.group(1))
+            instances[module] += 1
+            module = None
+    if not totals:
+        sys.exit(f"{path} holds no module counts")
+    return totals, instances
 
 
 def last_number(path):
@@ -178,6 +199,16 @@ def main():
         print(f"  {check['slack'] * 1e12:8.1f}  {check['startpoint']}  ->  {check['endpoint']}")
         print(f"            {' > '.join(crossing(check))}")
     print()
+
+    for variant in PER_MODULE:
+        if variant not in variants:
+            continue
+        totals, counts = module_cells(out / variant / "stat_modules.txt")
+        print(f"Yosys cells of {variant} per submodule, before flattening and buffering")
+        print(f"  {'module':<24} {'inst':>5} {'cells':>9}")
+        for module, cells in sorted(totals.items(), key=lambda item: -item[1]):
+            print(f"  {module:<24} {counts[module]:>5} {cells:>9}")
+        print()
 
     print("Time and peak memory of each step")
     print(f"  {'variant':<11} {'Yosys':>17}   {'OpenROAD repair':>17}   {'OpenSTA':>17}")
