@@ -13,12 +13,15 @@ The scheduler is split into these modules:
 ======================= =====================================================
 Module                  Contents
 ======================= =====================================================
-``sf_sched``            enqueue stage, blockers, registered picks, quiesce
+``sf_sched``            registered picks, column command, write buffer return
+``sf_sched_enq``        acceptance, enqueue stage, blockers, ACT of a fresh read
+``sf_sched_sides``      both queue sides, entry identifiers to side indices
 ``sf_sched_queue``      one queue side with stage 1 of the pick
 ``sf_sched_mode``       read and write modes, write batches, returned writes
 ``sf_sched_pick``       stage 2 of the pick
-``sf_sched_hazard``     stage-2 filter against the two unseen picks
+``sf_sched_hazard``     stage-2 hazard state per bank and rank
 ``sf_sched_bank``       bank and rank timing counters
+``sf_sched_ctrl``       rank busy, pick enable, quiesce, power and join commands
 ``sf_sched_rank``       refresh, power-down, self-refresh and quiesce per rank
 ``sf_sched_maint``      maintenance steps, dirty check, maintenance data buffer
 ``sf_sched_join``       refresh of every rank at a rebuild join
@@ -91,7 +94,7 @@ the current side, the ACT of a host read still in the enqueue stage (see
 below), an ACT of the other side, and last a low-priority rank command (refresh
 pull-in, power-down entry).
 
-The hazard filter against the unseen picks (see Timing) sits in
+The hazard state against the unseen picks (see Timing) sits in
 ``sf_sched_hazard``. The winners of each side come from rotating find-first
 searches (``sf_ffs``), and their address and slot are read with
 ``sf_onehot_select``, which transposes the entries so that each output bit is
@@ -132,13 +135,52 @@ spacings to other bank groups and other ranks (CCD_S, WTR_S, RTW, RTR).
 
 The counters are loaded from the registered picks, so a pick made in cycle p is
 seen by stage 1 in cycle p+2 and by stage 2 in cycle p+3. Stage 2 therefore
-checks each candidate against the two picks that stage 1 has not seen: the same
-entry, the same bank after a row command or an auto-precharge, the rank after a
-rank command, and the column and ACT spacings of the same rank and bank group
-(CCD, WTR, RTW, RTR, RRD, PPD), with the four-activate room reduced by the ACTs
-in flight. A rank command that shares the cycle with a column command to its
-rank wins, and the column command waits a cycle, because the row slot comes
+keeps the candidates of cycles p+1 and p+2 away from the pick of cycle p: the
+same entry, the same bank after a row command or an auto-precharge, the rank
+after a rank command, and the column and ACT spacings of the same rank and bank
+group (CCD, WTR, RTW, RTR, RRD, PPD), with the four-activate room reduced by the
+ACTs in flight. A rank command that shares the cycle with a column command to
+its rank wins, and the column command waits a cycle, because the row slot comes
 first within the cycle.
+
+Stage 2 must pick in every cycle at 400 MHz, so its loop from one pick to the
+next holds no comparison of a candidate's address with a pick. In the cycle of
+a pick, ``sf_sched_hazard`` decodes the winner's rank, bank group and bank (and
+any power-state command or join REFab sent beside the pick) into registered
+busy masks:
+
+=============== ======= =====================================================
+Mask            Size    Set for the next cycle when
+=============== ======= =====================================================
+column, reads   bank    auto-precharge, ACT or PRE to the bank, a rank
+                        command covering it, or a column spacing from the
+                        pick's rank and bank group to a read
+column, writes  bank    the same, with the spacing to a write
+ACT             bank    a column command or a row command to the bank, a
+                        rank command to its rank, RRD_L to its bank group,
+                        RRD_S to its rank, or no four-activate room left
+PRE             bank    a column command or a row command to the bank, a
+                        rank command covering it, or PPD to its rank
+rank-level      rank    any command to the rank, a rank command, a command
+                        to the bank index of a same-bank command, or PPD
+entry           entry   the entry was picked
+=============== ======= =====================================================
+
+The pick of cycle p sets the masks for cycle p+1 with the spacings counted
+against a gap of one cycle, and the pick of cycle p-1, read from its register,
+adds its spacings against a gap of two. Each candidate then looks its own
+registered bank up in the column mask of its side, or in the ACT or PRE mask,
+and the rank commands look up their rank. The loop is therefore the mask
+lookup, the ready mask, the find-first over the entries, the selection of the
+winner's bank fields and their decode into the masks.
+
+For example, with RRD_L of two cycles, an ACT to rank 0, bank group 3, bank 0
+picked in cycle p marks every bank of that bank group in the ACT mask of cycle
+p+1, so an ACT to bank 2 of the group that stage 1 offers in p+1 waits, and in
+p+2 stage 1 still has not seen the first ACT but the gap is two cycles, which
+RRD_L allows. A RD picked in cycle p blocks a PREsb or PREab of the refresh
+unit to its rank in p+1 and p+2, and from p+3 the bank's own RTP counter
+holds it.
 
 Auto-precharge closes the bank in our state at once. The bank may be activated
 again RP cycles after the first cycle in which an explicit PRE would have been
@@ -189,10 +231,12 @@ side holds over-age requests), except that a mode with nothing eligible gives
 way at once. We apply the minimum batch to read mode too because otherwise a
 steady write stream over the cap would switch modes before any read could be
 activated. The high-watermark trigger also waits until read mode has sent as
-many column commands as the last write batch did. Under a full write stream the
-watermark is met again as soon as a batch ends, and without this wait the reads
-would get ``min_batch`` slots against a whole batch of writes. The ages used for the mode decisions are the real ages of the
-entries. Maintenance entries rank as over the age cap in the pick (see
+many column commands as the last write batch did, and, like every other switch,
+for the four minimum batches while reads are over age. Under a full write
+stream the watermark is met again as soon as a batch ends, and without this
+wait the reads would get ``min_batch`` slots against a whole batch of writes.
+The ages used for the mode decisions are the real ages of the entries.
+Maintenance entries rank as over the age cap in the pick (see
 Maintenance) but count only with their real age here, so a single write-back
 never turns the group to writes.
 
@@ -393,9 +437,10 @@ Results
 =======
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 24 fixed seeds with ``+verilator+rand+reset+2``. The sparse and
+and runs 27 fixed seeds with ``+verilator+rand+reset+2``. The sparse and
 throughput runs take 20,000 cycles, the random runs 14,000 and the retry,
-``retry_write``, ``collide`` and ``late_enable`` runs 10,000.
+``retry_write``, ``collide``, ``late_enable``, ``aged`` and ``onebg`` runs
+10,000.
 The two ``sparse`` runs send a read every 12 cycles and a write every 25 on
 average to two ranks with a power-down timer of 1 to 6 cycles, so requests
 keep arriving while a rank is on its way into power-down or a pull-in.
@@ -418,7 +463,20 @@ no such read (it sends 485 on its seed). The ``late_enable`` runs hold ``CTRL.EN
 clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
 
-All 24 runs end with zero timing violations and zero scoreboard errors, every
+The ``aged`` run writes a line in every cycle and reads sequential lines of
+other rows, with ``wr_hi_wm`` 60, ``wr_lo_wm`` 56, ``min_batch`` 4 and an age
+cap of 128 cycles. Every write batch then takes about eight writes from a full
+write queue while reads wait past the age cap. The run fails when a read
+phase ends with fewer than four minimum batches (16 reads) while a read that
+has waited more than 64 cycles past the age cap is still queued. The two
+``onebg`` runs send closed-page reads to bank group 3 only, with a REFI of 200
+cycles and ``postpone_max`` 1, so ACTs and RDs of that bank group follow each
+other at RRD_L and CCD_L and urgent refresh closes the rank right behind a
+RD. Seed 26 runs all-bank and seed 27 same-bank refresh. They fail unless
+they saw ACT pairs at exactly RRD_L, RD pairs at exactly CCD_L and refresh
+closes within RTP plus two cycles of a RD to a bank they close.
+
+All 27 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
 acknowledge every bank was closed and no column command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four
@@ -429,11 +487,17 @@ Run                 Measure                                          Result
 =================== ================================================ ==========
 ``seq_read``        data-bus utilization, sequential reads, open     0.966
 ``seq_write``       data-bus utilization, sequential writes, open    0.962
-``seq_mix``         data-bus utilization, one reading and one        0.711
+``seq_mix``         data-bus utilization, one reading and one        0.759
                     writing port with the return-slot model
-``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.966
-``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.964
-``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.954
+``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.961
+``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.975
+``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.966
+``aged_25``         read phases, of them shorter than four minimum   322, 0
+                    batches with over-age reads waiting
+``onebg_26``        ACT pairs at RRD_L, RD pairs at CCD_L, refresh   266, 1,670,
+                    closes within RTP + 2 of a RD (all-bank)         24
+``onebg_27``        the same, same-bank refresh                      4, 4,124,
+                                                                     110
 =================== ================================================ ==========
 
 The ``seq_mix`` run models the sequential mix of the top-level test for one
@@ -441,7 +505,7 @@ group: one port reads with a quota of 32 return slots, each held from enqueue
 until the line has gone out on R (24 cycles after the RD at the earliest, one
 line every two cycles), and one port writes a line every two cycles, two banks
 ahead of the reads. It reached 0.789 before write batches took a snapshot and
-0.711 since. In this traffic the reads run out after a few column commands,
+0.759 with the current pick. In this traffic the reads run out after a few column commands,
 so most batches start on the trickle rule and take only ``min_batch`` host
 writes, and each short batch costs a pair of turnarounds. Its limit remains
 the read port, which never has more than 32 lines between enqueue and R.

@@ -7,6 +7,9 @@ ${SF_ROOT}/rtl/sched/sf_sched_pick.sv
 ${SF_ROOT}/rtl/sched/sf_sched_maint.sv
 ${SF_ROOT}/rtl/sched/sf_sched_mode.sv
 ${SF_ROOT}/rtl/sched/sf_sched_join.sv
+${SF_ROOT}/rtl/sched/sf_sched_sides.sv
+${SF_ROOT}/rtl/sched/sf_sched_enq.sv
+${SF_ROOT}/rtl/sched/sf_sched_ctrl.sv
 ${SF_ROOT}/rtl/sched/sf_sched.sv
 ${SF_ROOT}/rtl/sched/sf_refresh_hot.sv
 ${SF_ROOT}/rtl/sched/sf_refresh.sv

@@ -106,111 +106,71 @@ module sf_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Acceptance
+  // Enqueue stage
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic                     valid;
-    logic [EntryIdxWidth-1:0] idx;
-    dram_addr_t               addr;
-    logic [SlotWidth-1:0]     slot;
-  } host_rd_stage_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [WdbIdxWidth-1:0] idx;
-    dram_addr_t             addr;
-  } host_wr_stage_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [MdbIdxWidth-1:0] slot;
-    dram_addr_t             addr;
-  } maint_rd_stage_t;
-
-  host_rd_stage_t                       enq_rd_q;
-  host_wr_stage_t                       enq_wr_q;
-  maint_rd_stage_t                      enq_mnt_q;
-
-  logic            [  NumRdEntries-1:0] rd_valid;
-  logic            [  NumWrEntries-1:0] wr_valid;
-  logic            [ReadQueueDepth-1:0] rd_free;
-  logic            [ReadQueueDepth-1:0] rd_reserved;
-  logic                                 rd_free_valid;
-  logic            [ReadQueueDepth-1:0] rd_free_onehot;
-  logic            [ EntryIdxWidth-1:0] rd_free_idx;
-
-  always_comb begin
-    rd_reserved = '0;
-    rd_reserved[enq_rd_q.idx] = enq_rd_q.valid;
-  end
-  assign rd_free = ~rd_valid[ReadQueueDepth-1:0] & ~rd_reserved;
-
-  sf_ffs #(
-      .N(ReadQueueDepth)
-  ) u_rd_free (
-      .req_i       (rd_free),
-      .start_mask_i('0),
-      .valid_o     (rd_free_valid),
-      .onehot_o    (rd_free_onehot),
-      .idx_o       (rd_free_idx)
-  );
-
-  logic rd_accept;
-  logic wr_accept;
-  logic mnt_accept;
-  logic [MdbIdxWidth-1:0] mnt_accept_slot;
-
-  assign rd_req_ready_o = running_q && rd_free_valid;
-  assign wr_req_ready_o = running_q;
-  assign rd_accept      = rd_req_valid_i && rd_req_ready_o;
-  assign wr_accept      = wr_req_valid_i && wr_req_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enq_rd_q  <= '0;
-      enq_wr_q  <= '0;
-      enq_mnt_q <= '0;
-    end else begin
-      enq_rd_q.valid  <= rd_accept;
-      enq_rd_q.idx    <= rd_free_idx;
-      enq_rd_q.addr   <= rd_req_i.addr;
-      enq_rd_q.slot   <= rd_req_i.slot;
-      enq_wr_q.valid  <= wr_accept;
-      enq_wr_q.idx    <= wr_req_i.slot;
-      enq_wr_q.addr   <= wr_req_i.addr;
-      enq_mnt_q.valid <= mnt_accept;
-      enq_mnt_q.slot  <= mnt_accept_slot;
-      enq_mnt_q.addr  <= mnt_req_i.addr;
-    end
-  end
+  logic                                          host_accept;
+  logic                                          mnt_accept;
+  logic       [ MdbIdxWidth-1:0]                 mnt_accept_slot;
+  logic                                          enq_busy;
+  logic                                          enq_wr_valid;
+  dram_addr_t                                    enq_wr_addr;
+  logic       [ WdbIdxWidth-1:0]                 enq_wr_idx;
+  logic       [NumRdEntries-1:0]                 rd_valid;
+  logic       [NumWrEntries-1:0]                 wr_valid;
+  logic       [             2:0]                 lookup_found;
+  logic       [             2:0][WrIdxWidth-1:0] lookup_idx;
+  logic       [             2:0]                 lookup_issued;
+  dram_addr_t [             2:0]                 lookup_addr;
+  logic       [             1:0]                 rd_alloc_valid;
+  logic       [             1:0][RdIdxWidth-1:0] rd_alloc_idx;
+  dram_addr_t [             1:0]                 rd_alloc_addr;
+  logic       [             1:0][ SlotWidth-1:0] rd_alloc_slot;
+  logic       [             1:0]                 rd_alloc_blk_valid;
+  logic       [             1:0][WrIdxWidth-1:0] rd_alloc_blk_idx;
+  logic       [             1:0]                 rd_alloc_blk_issued;
+  logic       [             1:0]                 rd_alloc_hit;
+  logic       [             1:0]                 wr_alloc_valid;
+  logic       [             1:0][WrIdxWidth-1:0] wr_alloc_idx;
+  dram_addr_t [             1:0]                 wr_alloc_addr;
+  logic       [             1:0][ SlotWidth-1:0] wr_alloc_slot;
+  logic       [             1:0]                 wr_alloc_blk_valid;
+  logic       [             1:0][WrIdxWidth-1:0] wr_alloc_blk_idx;
+  logic       [             1:0]                 wr_alloc_blk_issued;
+  logic       [             1:0]                 wr_alloc_hit;
+  logic                                          young_clear_valid;
+  logic       [  WrIdxWidth-1:0]                 young_clear_idx;
+  logic                                          fresh_act;
+  dram_addr_t                                    fresh_addr;
+  logic       [SideIdxWidth-1:0]                 fresh_idx;
+  logic       [    MaxRanks-1:0]                 enq_rank_busy;
 
   // ---------------------------------------------------------------------------
   // Registered picks
   // ---------------------------------------------------------------------------
 
-  col_pick_t                    col_q;
-  col_pick_t                    col_qq;
-  row_pick_t                    row_q;
-  row_pick_t                    row_qq;
-  col_pick_t                    col_pick;
-  row_pick_t                    row_pick;
-  logic       [  SlotWidth-1:0] col_slot;
-  sched_col_t                   col_cmd_q;
+  col_pick_t                                     col_q;
+  logic                                          col_qq_valid;
+  row_pick_t                                     row_q;
+  logic                                          row_qq_valid;
+  col_pick_t                                     col_pick;
+  row_pick_t                                     row_pick;
+  row_pick_t                                     row_next;
+  row_pick_t                                     row_side;
+  logic       [   SlotWidth-1:0]                 col_slot;
+  sched_col_t                                    col_cmd_q;
 
   // ---------------------------------------------------------------------------
   // Maintenance
   // ---------------------------------------------------------------------------
 
-  logic                         wb_valid;
-  logic                         wb_drop;
-  logic       [MdbIdxWidth-1:0] wb_slot;
-  dram_addr_t                   wb_addr;
-  logic                         wb_poison;
-  logic                         maint_busy;
-  mnt_kind_e  [ MaintDepth-1:0] maint_kind;
-  logic       [   MaxRanks-1:0] present_ranks;
-  row_pick_t                    row_next;
+  logic                                          wb_valid;
+  logic                                          wb_drop;
+  logic       [ MdbIdxWidth-1:0]                 wb_slot;
+  dram_addr_t                                    wb_addr;
+  logic                                          wb_poison;
+  logic                                          maint_busy;
+  mnt_kind_e  [  MaintDepth-1:0]                 maint_kind;
 
   sf_sched_maint u_maint (
       .clk_i             (clk_i),
@@ -221,11 +181,11 @@ module sf_sched
       .mnt_req_ready_o   (mnt_req_ready_o),
       .accept_valid_o    (mnt_accept),
       .accept_slot_o     (mnt_accept_slot),
-      .read_alloc_valid_i(enq_mnt_q.valid),
-      .read_alloc_slot_i (enq_mnt_q.slot),
-      .host_wr_valid_i   (enq_wr_q.valid),
-      .host_wr_addr_i    (enq_wr_q.addr),
-      .host_wr_idx_i     (enq_wr_q.idx),
+      .read_alloc_valid_i(rd_alloc_valid[1]),
+      .read_alloc_slot_i (MdbIdxWidth'(rd_alloc_slot[1])),
+      .host_wr_valid_i   (enq_wr_valid),
+      .host_wr_addr_i    (enq_wr_addr),
+      .host_wr_idx_i     (enq_wr_idx),
       .wb_valid_o        (wb_valid),
       .wb_drop_o         (wb_drop),
       .wb_slot_o         (wb_slot),
@@ -318,412 +278,263 @@ module sf_sched
       .close_ok_o    (close_ok_o)
   );
 
-  function automatic logic alloc_hit(input dram_addr_t addr);
-    return bank_open_d[flat_bank(addr)] && bank_row_d[flat_bank(addr)] == addr.row;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Enqueue stage: blockers
+  // Enqueue stage: blockers and allocation
   // ---------------------------------------------------------------------------
 
-  logic       [2:0]                 lookup_found;
-  logic       [2:0][WrIdxWidth-1:0] lookup_idx;
-  logic       [2:0]                 lookup_issued;
-  dram_addr_t [2:0]                 lookup_addr;
+  logic write_mode_q;
+  logic read_hold_q;
+  logic rd_bank_idle;
 
-  assign lookup_addr[0] = enq_rd_q.addr;
-  assign lookup_addr[1] = enq_mnt_q.addr;
-  assign lookup_addr[2] = enq_wr_q.addr;
-
-  // Writes of this stage are older than its reads: host write, then the write-back
-  typedef struct packed {
-    logic                  valid;
-    logic [WrIdxWidth-1:0] idx;
-    logic                  issued;
-  } blocker_t;
-
-  function automatic blocker_t read_blocker(input dram_addr_t addr, input logic found,
-                                            input logic [WrIdxWidth-1:0] idx, input logic issued);
-    blocker_t blk;
-    if (wb_alloc && wb_addr == addr) begin
-      blk.valid  = 1'b1;
-      blk.idx    = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_slot);
-      blk.issued = 1'b0;
-    end else if (enq_wr_q.valid && enq_wr_q.addr == addr) begin
-      blk.valid  = 1'b1;
-      blk.idx    = WrIdxWidth'(enq_wr_q.idx);
-      blk.issued = 1'b0;
-    end else begin
-      blk.valid  = found;
-      blk.idx    = idx;
-      blk.issued = issued;
-    end
-    return blk;
-  endfunction
-
-  blocker_t rd_blk;
-  blocker_t mnt_blk;
-  blocker_t wr_blk;
-
-  assign rd_blk = read_blocker(enq_rd_q.addr, lookup_found[0], lookup_idx[0], lookup_issued[0]);
-  assign mnt_blk = read_blocker(enq_mnt_q.addr, lookup_found[1], lookup_idx[1], lookup_issued[1]);
-  assign wr_blk.valid = lookup_found[2];
-  assign wr_blk.idx = lookup_idx[2];
-  assign wr_blk.issued = lookup_issued[2];
+  sf_sched_enq u_enq (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .running_i            (running_q),
+      .rd_req_valid_i       (rd_req_valid_i),
+      .rd_req_i             (rd_req_i),
+      .rd_req_ready_o       (rd_req_ready_o),
+      .wr_req_valid_i       (wr_req_valid_i),
+      .wr_req_i             (wr_req_i),
+      .wr_req_ready_o       (wr_req_ready_o),
+      .accept_o             (host_accept),
+      .mnt_accept_i         (mnt_accept),
+      .mnt_accept_slot_i    (mnt_accept_slot),
+      .mnt_req_i            (mnt_req_i),
+      .wb_valid_i           (wb_valid),
+      .wb_alloc_i           (wb_alloc),
+      .wb_slot_i            (wb_slot),
+      .wb_addr_i            (wb_addr),
+      .wb_poison_i          (wb_poison),
+      .lookup_addr_o        (lookup_addr),
+      .lookup_found_i       (lookup_found),
+      .lookup_idx_i         (lookup_idx),
+      .lookup_issued_i      (lookup_issued),
+      .rd_host_valid_i      (rd_valid[ReadQueueDepth-1:0]),
+      .bank_open_i          (bank_open),
+      .bank_open_d_i        (bank_open_d),
+      .bank_row_d_i         (bank_row_d),
+      .act_ok_i             (act_ok),
+      .rd_bank_idle_i       (rd_bank_idle),
+      .read_open_i          (!write_mode_q && !read_hold_q),
+      .rd_alloc_valid_o     (rd_alloc_valid),
+      .rd_alloc_idx_o       (rd_alloc_idx),
+      .rd_alloc_addr_o      (rd_alloc_addr),
+      .rd_alloc_slot_o      (rd_alloc_slot),
+      .rd_alloc_blk_valid_o (rd_alloc_blk_valid),
+      .rd_alloc_blk_idx_o   (rd_alloc_blk_idx),
+      .rd_alloc_blk_issued_o(rd_alloc_blk_issued),
+      .rd_alloc_hit_o       (rd_alloc_hit),
+      .wr_alloc_valid_o     (wr_alloc_valid),
+      .wr_alloc_idx_o       (wr_alloc_idx),
+      .wr_alloc_addr_o      (wr_alloc_addr),
+      .wr_alloc_slot_o      (wr_alloc_slot),
+      .wr_alloc_blk_valid_o (wr_alloc_blk_valid),
+      .wr_alloc_blk_idx_o   (wr_alloc_blk_idx),
+      .wr_alloc_blk_issued_o(wr_alloc_blk_issued),
+      .wr_alloc_hit_o       (wr_alloc_hit),
+      .young_clear_valid_o  (young_clear_valid),
+      .young_clear_idx_o    (young_clear_idx),
+      .host_wr_valid_o      (enq_wr_valid),
+      .host_wr_addr_o       (enq_wr_addr),
+      .host_wr_idx_o        (enq_wr_idx),
+      .fresh_act_o          (fresh_act),
+      .fresh_addr_o         (fresh_addr),
+      .fresh_idx_o          (fresh_idx),
+      .rank_busy_o          (enq_rank_busy),
+      .busy_o               (enq_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Queue sides
   // ---------------------------------------------------------------------------
 
-  // Retire and requeue in side index space
-  logic [RdIdxWidth-1:0] retire_rd_idx;
-  logic [WrIdxWidth-1:0] retire_wr_idx;
-  logic [RdIdxWidth-1:0] requeue_rd_idx;
-  logic [WrIdxWidth-1:0] requeue_wr_idx;
-  logic                  retire_rd;
-  logic                  retire_wr;
-  logic                  requeue_rd;
-  logic                  requeue_wr;
+  logic                                         issue_wr;
+  logic       [  WrIdxWidth-1:0]                issue_wr_idx;
+  logic                                         requeue_wr;
+  logic       [  WrIdxWidth-1:0]                requeue_wr_idx;
+  logic                                         retire_wr;
+  logic       [NumWrEntries-1:0]                wr_open;
+  logic       [NumRdEntries-1:0]                rd_col_ready;
+  logic       [NumRdEntries-1:0]                rd_col_top;
+  logic       [NumRdEntries-1:0]                rd_row_ready;
+  logic       [NumRdEntries-1:0]                rd_row_top;
+  logic       [NumRdEntries-1:0]                rd_row_over;
+  logic       [NumRdEntries-1:0]                rd_row_act;
+  logic       [NumRdEntries-1:0]                rd_other_hit;
+  dram_addr_t [NumRdEntries-1:0]                rd_addr;
+  logic       [NumRdEntries-1:0][SlotWidth-1:0] rd_slot;
+  logic                                         rd_any_valid;
+  logic                                         rd_any_issued;
+  logic                                         rd_any_elig;
+  logic                                         rd_host_aged;
+  logic       [RdCountWidth-1:0]                rd_pend_count;
+  logic       [    MaxRanks-1:0]                rd_rank_busy;
+  logic       [NumWrEntries-1:0]                wr_col_ready;
+  logic       [NumWrEntries-1:0]                wr_col_top;
+  logic       [NumWrEntries-1:0]                wr_row_ready;
+  logic       [NumWrEntries-1:0]                wr_row_top;
+  logic       [NumWrEntries-1:0]                wr_row_over;
+  logic       [NumWrEntries-1:0]                wr_row_act;
+  logic       [NumWrEntries-1:0]                wr_other_hit;
+  dram_addr_t [NumWrEntries-1:0]                wr_addr;
+  logic       [NumWrEntries-1:0][SlotWidth-1:0] wr_slot;
+  logic                                         wr_any_valid;
+  logic                                         wr_any_issued;
+  logic                                         wr_any_elig;
+  logic                                         wr_host_aged;
+  logic                                         wr_maint_aged;
+  logic       [WrCountWidth-1:0]                wr_maint_count;
+  logic       [NumWrEntries-1:0]                wr_pend;
+  logic       [WrCountWidth-1:0]                wr_pend_count;
+  logic       [    MaxRanks-1:0]                wr_rank_busy;
 
-  assign retire_rd = rd_retire_valid_i;
-  assign retire_wr = wr_retire_valid_i;
-  assign requeue_rd = col_requeue_valid_i && !col_requeue_i.write;
-  assign requeue_wr = col_requeue_valid_i && col_requeue_i.write;
-  assign retire_rd_idx  = rd_retire_i.maint ? RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(rd_retire_i.idx)
-                                            : RdIdxWidth'(rd_retire_i.idx);
-  assign retire_wr_idx  = wr_retire_i.maint ? WrIdxWidth'(WriteQueueDepth) + wr_retire_i.idx
-                                            : wr_retire_i.idx;
-  assign requeue_rd_idx = col_requeue_i.maint ? RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(col_requeue_i.idx)
-                                              : RdIdxWidth'(col_requeue_i.idx);
-  assign requeue_wr_idx = col_requeue_i.maint ? WrIdxWidth'(WriteQueueDepth) + col_requeue_i.idx
-                                              : col_requeue_i.idx;
-
-  logic                  issue_wr;
-  logic [WrIdxWidth-1:0] issue_wr_idx;
-  logic                  act_event;
-  logic [NumWrEntries-1:0] wr_open;
-  assign issue_wr     = col_q.valid && col_q.write;
-  assign issue_wr_idx = WrIdxWidth'(col_q.idx);
-  assign act_event    = row_q.valid && row_q.cmd.op == ROW_ACT;
-
-  // Age in units of eight cycles
-  logic [AgeShift-1:0] age_prescale_q;
-  logic                age_tick;
-  logic [AgeWidth-1:0] age_cap;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_prescale_q <= '0;
-    end else begin
-      age_prescale_q <= age_prescale_q + 1'b1;
-    end
-  end
-  assign age_tick = age_prescale_q == '1;
-  assign age_cap  = AgeWidth'(sched_cfg_i.age_cap >> AgeShift);
-
-  // Read side
-  logic       [NumRdEntries-1:0]                 rd_col_ready;
-  logic       [NumRdEntries-1:0]                 rd_col_top;
-  logic       [NumRdEntries-1:0]                 rd_row_ready;
-  logic       [NumRdEntries-1:0]                 rd_row_top;
-  logic       [NumRdEntries-1:0]                 rd_row_over;
-  logic       [NumRdEntries-1:0]                 rd_row_act;
-  logic       [NumRdEntries-1:0]                 rd_other_hit;
-  dram_addr_t [NumRdEntries-1:0]                 rd_addr;
-  logic       [NumRdEntries-1:0][ SlotWidth-1:0] rd_slot;
-  logic                                          rd_any_valid;
-  logic                                          rd_any_issued;
-  logic                                          rd_any_elig;
-  logic                                          rd_host_aged;
-  logic                                          rd_maint_aged;
-  logic       [RdCountWidth-1:0]                 rd_maint_count;
-  logic       [NumRdEntries-1:0]                 rd_pend;
-  logic       [RdCountWidth-1:0]                 rd_pend_count;
-  logic       [    MaxRanks-1:0]                 rd_rank_busy;
-  logic                                          rd_bank_idle;
-
-  logic       [             2:0]                 rd_lookup_found;
-  logic       [             2:0][RdIdxWidth-1:0] rd_lookup_idx;
-  logic       [             2:0]                 rd_lookup_issued;
-
-  logic       [             1:0]                 rd_alloc_valid;
-  logic       [             1:0][RdIdxWidth-1:0] rd_alloc_idx;
-  dram_addr_t [             1:0]                 rd_alloc_addr;
-  logic       [             1:0][ SlotWidth-1:0] rd_alloc_slot;
-  logic       [             1:0]                 rd_alloc_blk_valid;
-  logic       [             1:0][WrIdxWidth-1:0] rd_alloc_blk_idx;
-  logic       [             1:0]                 rd_alloc_blk_issued;
-  logic       [             1:0]                 rd_alloc_hit;
-
-  assign rd_alloc_valid      = {enq_mnt_q.valid, enq_rd_q.valid};
-  assign rd_alloc_idx[0]     = RdIdxWidth'(enq_rd_q.idx);
-  assign rd_alloc_idx[1]     = RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(enq_mnt_q.slot);
-  assign rd_alloc_addr       = {enq_mnt_q.addr, enq_rd_q.addr};
-  assign rd_alloc_slot[0]    = enq_rd_q.slot;
-  assign rd_alloc_slot[1]    = SlotWidth'(enq_mnt_q.slot);
-  assign rd_alloc_blk_valid  = {mnt_blk.valid, rd_blk.valid};
-  assign rd_alloc_blk_idx    = {mnt_blk.idx, rd_blk.idx};
-  assign rd_alloc_blk_issued = {mnt_blk.issued, rd_blk.issued};
-  assign rd_alloc_hit        = {alloc_hit(enq_mnt_q.addr), alloc_hit(enq_rd_q.addr)};
-
-  sf_sched_queue #(
-      .N      (NumRdEntries),
-      .IsWrite(1'b0)
-  ) u_rd_queue (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .alloc_valid_i      (rd_alloc_valid),
-      .alloc_idx_i        (rd_alloc_idx),
-      .alloc_addr_i       (rd_alloc_addr),
-      .alloc_slot_i       (rd_alloc_slot),
-      .alloc_blk_valid_i  (rd_alloc_blk_valid),
-      .alloc_blk_idx_i    (rd_alloc_blk_idx),
-      .alloc_blk_issued_i (rd_alloc_blk_issued),
-      .alloc_hit_i        (rd_alloc_hit),
-      .issue_valid_i      (col_q.valid && !col_q.write),
-      .issue_idx_i        (col_q.idx),
-      .retire_valid_i     (retire_rd),
-      .retire_idx_i       (retire_rd_idx),
-      .requeue_valid_i    (requeue_rd),
-      .requeue_idx_i      (requeue_rd_idx),
-      .wr_issue_valid_i   (issue_wr),
-      .wr_issue_idx_i     (issue_wr_idx),
-      .wr_requeue_valid_i (requeue_wr),
-      .wr_requeue_idx_i   (requeue_wr_idx),
-      .wr_retire_valid_i  (retire_wr),
-      .wr_retire_idx_i    (retire_wr_idx),
-      .young_clear_valid_i(1'b0),
-      .young_clear_idx_i  ('0),
-      .lookup_addr_i      ('0),
-      .lookup_found_o     (rd_lookup_found),
-      .lookup_idx_o       (rd_lookup_idx),
-      .lookup_issued_o    (rd_lookup_issued),
-      .act_valid_i        (act_event),
-      .act_bank_i         ({row_q.cmd.rank, row_q.cmd.bg, row_q.cmd.bank}),
-      .act_row_i          (row_q.cmd.row),
-      .close_i            (bank_close),
-      .bank_open_i        (bank_open),
-      .col_ok_i           (col_ok_rd),
-      .act_ok_i           (act_ok),
-      .pre_ok_i           (pre_ok),
-      .age_tick_i         (age_tick),
-      .age_cap_i          (age_cap),
-      .batch_open_i       ('1),
-      .col_ready_o        (rd_col_ready),
-      .col_top_o          (rd_col_top),
-      .row_ready_o        (rd_row_ready),
-      .row_top_o          (rd_row_top),
-      .row_over_o         (rd_row_over),
-      .row_act_o          (rd_row_act),
-      .other_hit_o        (rd_other_hit),
-      .addr_o             (rd_addr),
-      .slot_o             (rd_slot),
-      .valid_o            (rd_valid),
-      .any_valid_o        (rd_any_valid),
-      .any_issued_o       (rd_any_issued),
-      .any_elig_o         (rd_any_elig),
-      .host_aged_o        (rd_host_aged),
-      .maint_aged_o       (rd_maint_aged),
-      .maint_count_o      (rd_maint_count),
-      .pend_o             (rd_pend),
-      .pend_count_o       (rd_pend_count),
-      .rank_busy_o        (rd_rank_busy),
-      .alloc_bank_idle_o  (rd_bank_idle)
-  );
-
-  // Write side
-  logic       [NumWrEntries-1:0]                 wr_col_ready;
-  logic       [NumWrEntries-1:0]                 wr_col_top;
-  logic       [NumWrEntries-1:0]                 wr_row_ready;
-  logic       [NumWrEntries-1:0]                 wr_row_top;
-  logic       [NumWrEntries-1:0]                 wr_row_over;
-  logic       [NumWrEntries-1:0]                 wr_row_act;
-  logic       [NumWrEntries-1:0]                 wr_other_hit;
-  dram_addr_t [NumWrEntries-1:0]                 wr_addr;
-  logic       [NumWrEntries-1:0][ SlotWidth-1:0] wr_slot;
-  logic                                          wr_any_valid;
-  logic                                          wr_any_issued;
-  logic                                          wr_any_elig;
-  logic                                          wr_host_aged;
-  logic                                          wr_maint_aged;
-  logic       [WrCountWidth-1:0]                 wr_maint_count;
-  logic       [NumWrEntries-1:0]                 wr_pend;
-  logic       [WrCountWidth-1:0]                 wr_pend_count;
-  logic       [    MaxRanks-1:0]                 wr_rank_busy;
-  logic                                          wr_bank_idle;
-
-  logic       [             1:0]                 wr_alloc_valid;
-  logic       [             1:0][WrIdxWidth-1:0] wr_alloc_idx;
-  dram_addr_t [             1:0]                 wr_alloc_addr;
-  logic       [             1:0][ SlotWidth-1:0] wr_alloc_slot;
-  logic       [             1:0]                 wr_alloc_blk_valid;
-  logic       [             1:0][WrIdxWidth-1:0] wr_alloc_blk_idx;
-  logic       [             1:0]                 wr_alloc_blk_issued;
-  logic       [             1:0]                 wr_alloc_hit;
-
-  // A poisoned write-back carries its flag in the top slot bit
-  assign wr_alloc_valid      = {wb_alloc, enq_wr_q.valid};
-  assign wr_alloc_idx[0]     = WrIdxWidth'(enq_wr_q.idx);
-  assign wr_alloc_idx[1]     = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_slot);
-  assign wr_alloc_addr       = {wb_addr, enq_wr_q.addr};
-  assign wr_alloc_slot[0]    = SlotWidth'(enq_wr_q.idx);
-  assign wr_alloc_slot[1]    = {wb_poison, (SlotWidth - 1)'(wb_slot)};
-  assign wr_alloc_blk_valid  = {1'b0, wr_blk.valid};
-  assign wr_alloc_blk_idx    = {WrIdxWidth'(0), wr_blk.idx};
-  assign wr_alloc_blk_issued = {1'b0, wr_blk.issued};
-  assign wr_alloc_hit        = {alloc_hit(wb_addr), alloc_hit(enq_wr_q.addr)};
-
-  sf_sched_queue #(
-      .N      (NumWrEntries),
-      .IsWrite(1'b1)
-  ) u_wr_queue (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .alloc_valid_i      (wr_alloc_valid),
-      .alloc_idx_i        (wr_alloc_idx),
-      .alloc_addr_i       (wr_alloc_addr),
-      .alloc_slot_i       (wr_alloc_slot),
-      .alloc_blk_valid_i  (wr_alloc_blk_valid),
-      .alloc_blk_idx_i    (wr_alloc_blk_idx),
-      .alloc_blk_issued_i (wr_alloc_blk_issued),
-      .alloc_hit_i        (wr_alloc_hit),
-      .issue_valid_i      (issue_wr),
-      .issue_idx_i        (issue_wr_idx),
-      .retire_valid_i     (retire_wr),
-      .retire_idx_i       (retire_wr_idx),
-      .requeue_valid_i    (requeue_wr),
-      .requeue_idx_i      (requeue_wr_idx),
-      .wr_issue_valid_i   (issue_wr),
-      .wr_issue_idx_i     (issue_wr_idx),
-      .wr_requeue_valid_i (requeue_wr),
-      .wr_requeue_idx_i   (requeue_wr_idx),
-      .wr_retire_valid_i  (retire_wr),
-      .wr_retire_idx_i    (retire_wr_idx),
-      .young_clear_valid_i(enq_wr_q.valid && wr_blk.valid),
-      .young_clear_idx_i  (wr_blk.idx),
-      .lookup_addr_i      (lookup_addr),
-      .lookup_found_o     (lookup_found),
-      .lookup_idx_o       (lookup_idx),
-      .lookup_issued_o    (lookup_issued),
-      .act_valid_i        (act_event),
-      .act_bank_i         ({row_q.cmd.rank, row_q.cmd.bg, row_q.cmd.bank}),
-      .act_row_i          (row_q.cmd.row),
-      .close_i            (bank_close),
-      .bank_open_i        (bank_open),
-      .col_ok_i           (col_ok_wr),
-      .act_ok_i           (act_ok),
-      .pre_ok_i           (pre_ok),
-      .age_tick_i         (age_tick),
-      .age_cap_i          (age_cap),
-      .batch_open_i       (wr_open),
-      .col_ready_o        (wr_col_ready),
-      .col_top_o          (wr_col_top),
-      .row_ready_o        (wr_row_ready),
-      .row_top_o          (wr_row_top),
-      .row_over_o         (wr_row_over),
-      .row_act_o          (wr_row_act),
-      .other_hit_o        (wr_other_hit),
-      .addr_o             (wr_addr),
-      .slot_o             (wr_slot),
-      .valid_o            (wr_valid),
-      .any_valid_o        (wr_any_valid),
-      .any_issued_o       (wr_any_issued),
-      .any_elig_o         (wr_any_elig),
-      .host_aged_o        (wr_host_aged),
-      .maint_aged_o       (wr_maint_aged),
-      .maint_count_o      (wr_maint_count),
-      .pend_o             (wr_pend),
-      .pend_count_o       (wr_pend_count),
-      .rank_busy_o        (wr_rank_busy),
-      .alloc_bank_idle_o  (wr_bank_idle)
+  sf_sched_sides u_sides (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sched_cfg_i          (sched_cfg_i),
+      .col_q_i              (col_q),
+      .row_q_i              (row_q),
+      .rd_retire_valid_i    (rd_retire_valid_i),
+      .rd_retire_i          (rd_retire_i),
+      .wr_retire_valid_i    (wr_retire_valid_i),
+      .wr_retire_i          (wr_retire_i),
+      .col_requeue_valid_i  (col_requeue_valid_i),
+      .col_requeue_i        (col_requeue_i),
+      .rd_alloc_valid_i     (rd_alloc_valid),
+      .rd_alloc_idx_i       (rd_alloc_idx),
+      .rd_alloc_addr_i      (rd_alloc_addr),
+      .rd_alloc_slot_i      (rd_alloc_slot),
+      .rd_alloc_blk_valid_i (rd_alloc_blk_valid),
+      .rd_alloc_blk_idx_i   (rd_alloc_blk_idx),
+      .rd_alloc_blk_issued_i(rd_alloc_blk_issued),
+      .rd_alloc_hit_i       (rd_alloc_hit),
+      .wr_alloc_valid_i     (wr_alloc_valid),
+      .wr_alloc_idx_i       (wr_alloc_idx),
+      .wr_alloc_addr_i      (wr_alloc_addr),
+      .wr_alloc_slot_i      (wr_alloc_slot),
+      .wr_alloc_blk_valid_i (wr_alloc_blk_valid),
+      .wr_alloc_blk_idx_i   (wr_alloc_blk_idx),
+      .wr_alloc_blk_issued_i(wr_alloc_blk_issued),
+      .wr_alloc_hit_i       (wr_alloc_hit),
+      .young_clear_valid_i  (young_clear_valid),
+      .young_clear_idx_i    (young_clear_idx),
+      .lookup_addr_i        (lookup_addr),
+      .lookup_found_o       (lookup_found),
+      .lookup_idx_o         (lookup_idx),
+      .lookup_issued_o      (lookup_issued),
+      .bank_close_i         (bank_close),
+      .bank_open_i          (bank_open),
+      .col_ok_rd_i          (col_ok_rd),
+      .col_ok_wr_i          (col_ok_wr),
+      .act_ok_i             (act_ok),
+      .pre_ok_i             (pre_ok),
+      .wr_open_i            (wr_open),
+      .issue_wr_o           (issue_wr),
+      .issue_wr_idx_o       (issue_wr_idx),
+      .requeue_wr_o         (requeue_wr),
+      .requeue_wr_idx_o     (requeue_wr_idx),
+      .retire_wr_o          (retire_wr),
+      .rd_col_ready_o       (rd_col_ready),
+      .rd_col_top_o         (rd_col_top),
+      .rd_row_ready_o       (rd_row_ready),
+      .rd_row_top_o         (rd_row_top),
+      .rd_row_over_o        (rd_row_over),
+      .rd_row_act_o         (rd_row_act),
+      .rd_other_hit_o       (rd_other_hit),
+      .rd_addr_o            (rd_addr),
+      .rd_slot_o            (rd_slot),
+      .rd_valid_o           (rd_valid),
+      .rd_any_valid_o       (rd_any_valid),
+      .rd_any_issued_o      (rd_any_issued),
+      .rd_any_elig_o        (rd_any_elig),
+      .rd_host_aged_o       (rd_host_aged),
+      .rd_pend_count_o      (rd_pend_count),
+      .rd_rank_busy_o       (rd_rank_busy),
+      .rd_bank_idle_o       (rd_bank_idle),
+      .wr_col_ready_o       (wr_col_ready),
+      .wr_col_top_o         (wr_col_top),
+      .wr_row_ready_o       (wr_row_ready),
+      .wr_row_top_o         (wr_row_top),
+      .wr_row_over_o        (wr_row_over),
+      .wr_row_act_o         (wr_row_act),
+      .wr_other_hit_o       (wr_other_hit),
+      .wr_addr_o            (wr_addr),
+      .wr_slot_o            (wr_slot),
+      .wr_valid_o           (wr_valid),
+      .wr_any_valid_o       (wr_any_valid),
+      .wr_any_issued_o      (wr_any_issued),
+      .wr_any_elig_o        (wr_any_elig),
+      .wr_host_aged_o       (wr_host_aged),
+      .wr_maint_aged_o      (wr_maint_aged),
+      .wr_maint_count_o     (wr_maint_count),
+      .wr_pend_o            (wr_pend),
+      .wr_pend_count_o      (wr_pend_count),
+      .wr_rank_busy_o       (wr_rank_busy)
   );
 
   // ---------------------------------------------------------------------------
   // Ranks
   // ---------------------------------------------------------------------------
 
-  logic        [MaxRanks-1:0] rank_busy;
-  logic        [MaxRanks-1:0] enq_ranks_q;
   phy_row_t    [MaxRanks-1:0] rank_cmd;
   rank_level_e [MaxRanks-1:0] rank_level;
+  logic                       pipe_empty;
+  logic                       pick_enable;
+  logic                       quiesce_ack_q;
 
-  always_comb begin
-    rank_busy = rd_rank_busy | wr_rank_busy | enq_ranks_q;
-    if (enq_rd_q.valid) begin
-      rank_busy[enq_rd_q.addr.rank] = 1'b1;
-    end
-    if (enq_wr_q.valid) begin
-      rank_busy[enq_wr_q.addr.rank] = 1'b1;
-    end
-    if (enq_mnt_q.valid) begin
-      rank_busy[enq_mnt_q.addr.rank] = 1'b1;
-    end
-    if (wb_valid) begin
-      rank_busy[wb_addr.rank] = 1'b1;
-    end
-    if (join_i) begin
-      rank_busy = rank_busy | present_ranks;
-    end
-  end
-
-  // The queue summaries are registered and see a new entry only two cycles after its enqueue
-  // stage, so the ranks of the last enqueue stage stay busy for the cycle between.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enq_ranks_q <= '0;
-    end else begin
-      enq_ranks_q <= '0;
-      if (enq_rd_q.valid) begin
-        enq_ranks_q[enq_rd_q.addr.rank] <= 1'b1;
-      end
-      if (enq_wr_q.valid) begin
-        enq_ranks_q[enq_wr_q.addr.rank] <= 1'b1;
-      end
-      if (enq_mnt_q.valid) begin
-        enq_ranks_q[enq_mnt_q.addr.rank] <= 1'b1;
-      end
-      if (wb_alloc) begin
-        enq_ranks_q[wb_addr.rank] <= 1'b1;
-      end
-    end
-  end
-
-  sf_sched_rank u_rank (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pop_cfg_i     (pop_cfg_i),
-      .sched_cfg_i   (sched_cfg_i),
-      .enable_i      (enable_i),
-      .refresh_req_i (refresh_req_i),
-      .quiesce_i     (quiesce_req_i),
-      .rank_busy_i   (rank_busy),
-      .all_closed_i  (all_closed),
-      .all_act_ok_i  (all_act_ok),
-      .preab_ok_i    (preab_ok),
-      .sb_closed_i   (sb_closed),
-      .sb_act_ok_i   (sb_act_ok),
-      .sb_pre_ok_i   (sb_pre_ok),
-      .any_ok_i      (any_ok),
-      .ref_ok_i      (ref_ok),
-      .exit_ok_i     (exit_ok),
-      .col_pick_i    (col_q),
-      .row_pick_i    (row_q),
-      .rank_cmd_o    (rank_cmd),
-      .rank_level_o  (rank_level),
-      .power_cmd_o   (power_want_o),
-      .blk_act_rank_o(blk_act_rank),
-      .blk_act_sb_o  (blk_act_sb),
-      .blk_cas_rank_o(blk_cas_rank),
-      .blk_cas_sb_o  (blk_cas_sb),
-      .rank_active_o (rank_active),
-      .self_refresh_o(rank_self_refresh_o)
+  sf_sched_ctrl u_ctrl (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pop_cfg_i           (pop_cfg_i),
+      .sched_cfg_i         (sched_cfg_i),
+      .enable_i            (enable_i),
+      .running_i           (running_q),
+      .refresh_req_i       (refresh_req_i),
+      .rank_self_refresh_o (rank_self_refresh_o),
+      .queue_rank_busy_i   (rd_rank_busy | wr_rank_busy),
+      .enq_rank_busy_i     (enq_rank_busy),
+      .all_closed_i        (all_closed),
+      .all_act_ok_i        (all_act_ok),
+      .preab_ok_i          (preab_ok),
+      .sb_closed_i         (sb_closed),
+      .sb_act_ok_i         (sb_act_ok),
+      .sb_pre_ok_i         (sb_pre_ok),
+      .any_ok_i            (any_ok),
+      .ref_ok_i            (ref_ok),
+      .exit_ok_i           (exit_ok),
+      .col_pick_valid_i    (col_pick.valid),
+      .row_pick_valid_i    (row_pick.valid),
+      .col_q_i             (col_q),
+      .row_q_i             (row_q),
+      .pipe_empty_i        (pipe_empty),
+      .rank_cmd_o          (rank_cmd),
+      .rank_level_o        (rank_level),
+      .blk_act_rank_o      (blk_act_rank),
+      .blk_act_sb_o        (blk_act_sb),
+      .blk_cas_rank_o      (blk_cas_rank),
+      .blk_cas_sb_o        (blk_cas_sb),
+      .rank_active_o       (rank_active),
+      .power_want_o        (power_want_o),
+      .power_send_i        (power_send_i),
+      .power_cmd_i         (power_cmd_i),
+      .row_side_o          (row_side),
+      .pick_stop_i         (pick_stop_i),
+      .banks_closed_i      (banks_closed_i),
+      .requeue_i           (col_requeue_valid_i),
+      .pick_enable_o       (pick_enable),
+      .quiesce_req_i       (quiesce_req_i),
+      .quiesce_ack_o       (quiesce_ack_q),
+      .issued_i            (rd_any_issued || wr_any_issued),
+      .retire_i            (rd_retire_valid_i || wr_retire_valid_i),
+      .join_i              (join_i),
+      .join_refresh_i      (join_refresh_i),
+      .join_refresh_done_o (join_refresh_done_o),
+      .join_refresh_issue_o(join_refresh_issue_o)
   );
 
   // ---------------------------------------------------------------------------
   // Read and write modes
   // ---------------------------------------------------------------------------
-
-  logic write_mode_q;
-  logic read_hold_q;
 
   sf_sched_mode u_mode (
       .clk_i           (clk_i),
@@ -760,47 +571,14 @@ module sf_sched
   assign wr_col_open = wr_col_ready & wr_open;
   assign wr_row_open = wr_row_ready & wr_open;
 
-  `SF_ASSERT_NEVER(WriteOutsideBatch,
-                   write_mode_q && col_pick.valid && col_pick.write
-                   && !wr_open[WrIdxWidth'(col_pick.idx)], clk_i, rst_ni)
+  `SF_ASSERT_NEVER(
+      WriteOutsideBatch,
+      write_mode_q && col_pick.valid && col_pick.write && !wr_open[WrIdxWidth'(col_pick.idx)],
+      clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Stage 2
   // ---------------------------------------------------------------------------
-
-  logic stall_q;
-  logic quiesce_ack_q;
-  logic pick_enable;
-
-  // Skip one cycle after a retry event so that stage 1 reflects the returned entries
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_q <= 1'b1;
-    end else begin
-      stall_q <= pick_stop_i || banks_closed_i || col_requeue_valid_i;
-    end
-  end
-
-  assign pick_enable = running_q && !pick_stop_i && !stall_q && !quiesce_ack_q;
-
-  // A host read to an idle, closed bank may be activated from the enqueue stage, two cycles
-  // before its entry reaches stage 2. Its bank readiness is taken at acceptance, so it has the
-  // age of a stage-1 result and the pick filters it against the unseen picks as usual.
-  logic [FlatBankWidth-1:0] fresh_bank;
-  logic                     fresh_act;
-  logic                     enq_rd_act_ok_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enq_rd_act_ok_q <= 1'b0;
-    end else begin
-      enq_rd_act_ok_q <= act_ok[flat_bank(rd_req_i.addr)];
-    end
-  end
-
-  assign fresh_bank = flat_bank(enq_rd_q.addr);
-  assign fresh_act  = enq_rd_q.valid && enq_rd_act_ok_q && rd_bank_idle && !bank_open[fresh_bank]
-                   && !write_mode_q && !read_hold_q;
 
   sf_sched_pick u_pick (
       .clk_i         (clk_i),
@@ -829,15 +607,14 @@ module sf_sched
       .wr_addr_i     (wr_addr),
       .wr_slot_i     (wr_slot),
       .fresh_act_i   (fresh_act),
-      .fresh_addr_i  (enq_rd_q.addr),
-      .fresh_idx_i   (SideIdxWidth'(enq_rd_q.idx)),
+      .fresh_addr_i  (fresh_addr),
+      .fresh_idx_i   (fresh_idx),
       .rank_cmd_i    (rank_cmd),
       .rank_level_i  (rank_level),
       .faw_room_i    (faw_room),
+      .row_side_i    (row_side),
       .col_q_i       (col_q),
-      .col_qq_i      (col_qq),
       .row_q_i       (row_q),
-      .row_qq_i      (row_qq),
       .col_pick_o    (col_pick),
       .col_slot_o    (col_slot),
       .row_pick_o    (row_pick)
@@ -845,16 +622,16 @@ module sf_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      col_q     <= '0;
-      col_qq    <= '0;
-      row_q     <= '0;
-      row_qq    <= '0;
-      col_cmd_q <= '0;
+      col_q        <= '0;
+      col_qq_valid <= 1'b0;
+      row_q        <= '0;
+      row_qq_valid <= 1'b0;
+      col_cmd_q    <= '0;
     end else begin
       col_q  <= col_pick;
-      col_qq <= col_q;
+      col_qq_valid <= col_q.valid;
       row_q  <= row_next;
-      row_qq <= row_q;
+      row_qq_valid <= row_q.valid;
 
       col_cmd_q.op    <= !col_pick.valid ? COL_NOP : col_pick.write ? COL_WR : COL_RD;
       col_cmd_q.ap    <= col_pick.ap;
@@ -881,8 +658,8 @@ module sf_sched
   // Step kind of a maintenance command, from the step's slot
   always_comb begin
     logic [MdbIdxWidth-1:0] step;
-    col_cmd_o = col_cmd_q;
-    step      = col_cmd_q.slot[MdbIdxWidth-1:0];
+    col_cmd_o      = col_cmd_q;
+    step           = col_cmd_q.slot[MdbIdxWidth-1:0];
     col_cmd_o.kind = MNT_SCRUB_PATROL;
     if (col_cmd_q.maint && step < MdbIdxWidth'(MaintDepth)) begin
       col_cmd_o.kind = maint_kind[step];
@@ -896,61 +673,10 @@ module sf_sched
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Rebuild join refresh
-  // ---------------------------------------------------------------------------
-
-  logic                 join_send;
-  logic [RankWidth-1:0] join_rank;
-  logic                 join_cmd_q;
-  logic                 join_awake;
-
-  sf_sched_join u_join (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .pop_cfg_i      (pop_cfg_i),
-      .join_refresh_i (join_refresh_i),
-      .quiesced_i     (quiesce_ack_q),
-      .send_ok_i      (!pick_stop_i && !stall_q),
-      .row_valid_i    (row_q.valid),
-      .self_refresh_i (rank_self_refresh_o),
-      .rank_active_i  (rank_active),
-      .all_closed_i   (all_closed),
-      .all_act_ok_i   (all_act_ok),
-      .any_ok_i       (any_ok),
-      .ref_ok_i       (ref_ok),
-      .present_ranks_o(present_ranks),
-      .awake_o        (join_awake),
-      .send_o         (join_send),
-      .send_rank_o    (join_rank),
-      .sent_o         (join_cmd_q),
-      .refresh_issue_o(join_refresh_issue_o),
-      .refresh_done_o (join_refresh_done_o)
-  );
-
-  always_comb begin
-    row_next = row_pick;
-    if (join_send) begin
-      row_next          = '0;
-      row_next.valid    = 1'b1;
-      row_next.cmd.op   = ROW_REFAB;
-      row_next.cmd.rank = join_rank;
-    end
-    if (power_send_i) begin
-      row_next       = '0;
-      row_next.valid = 1'b1;
-      row_next.cmd   = power_cmd_i;
-    end
-  end
-
-  `SF_ASSERT_NEVER(JoinRefreshBesidePick, join_send && (row_pick.valid || col_pick.valid), clk_i,
-                   rst_ni)
-  `SF_ASSERT_NEVER(JoinRefreshWithoutJoin, join_refresh_i && !join_i, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(PowerSendBesidePick,
-                   power_send_i && (row_pick.valid || col_pick.valid || join_send), clk_i, rst_ni)
+  assign row_next = row_side.valid ? row_side : row_pick;
 
   // ---------------------------------------------------------------------------
-  // Write buffer return, quiesce and idle
+  // Write buffer return and idle
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -963,22 +689,14 @@ module sf_sched
     end
   end
 
-  logic pipe_empty;
-  assign pipe_empty = !col_q.valid && !col_qq.valid && !row_q.valid && !row_qq.valid;
+  assign pipe_empty = !col_q.valid && !col_qq_valid && !row_q.valid && !row_qq_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quiesce_ack_q <= 1'b0;
-      idle_o        <= 1'b1;
+      idle_o <= 1'b1;
     end else begin
-      quiesce_ack_q <= quiesce_req_i && (quiesce_ack_q
-                    || (&all_closed && pipe_empty && !rd_any_issued && !wr_any_issued
-                        && !rd_retire_valid_i && !wr_retire_valid_i && !col_pick.valid
-                        && !row_pick.valid
-                        && (!join_i || join_awake)));
-      idle_o        <= !rd_any_valid && !wr_any_valid && !maint_busy
-                    && !enq_rd_q.valid && !enq_wr_q.valid && !enq_mnt_q.valid
-                    && !rd_accept && !wr_accept && !mnt_accept;
+      idle_o <= !rd_any_valid && !wr_any_valid && !maint_busy && !enq_busy && !host_accept
+             && !mnt_accept;
     end
   end
 
@@ -988,24 +706,13 @@ module sf_sched
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SF_ASSERT_NEVER(WriteSlotBusy, enq_wr_q.valid && wr_valid[WrIdxWidth'(enq_wr_q.idx)], clk_i,
-                   rst_ni)
-  `SF_ASSERT_NEVER(WriteBackFindsWrite,
-                   wb_alloc && lookup_found[2] && enq_wr_q.addr == wb_addr && !enq_wr_q.valid,
-                   clk_i, rst_ni)
-  `SF_ASSERT_NEVER(PickWhileStopped, pick_stop_i && (col_pick.valid || row_pick.valid), clk_i,
-                   rst_ni)
+  `SF_ASSERT_NEVER(WriteSlotBusy, enq_wr_valid && wr_valid[WrIdxWidth'(enq_wr_idx)], clk_i, rst_ni)
   `SF_ASSERT_NEVER(ReadWhileWriteReturned, read_hold_q && col_pick.valid && !col_pick.write, clk_i,
                    rst_ni)
-  `SF_ASSERT_NEVER(EntryBeforeEnable,
-                   !enable_i && row_q.valid && row_q.cmd.op inside {ROW_PDE, ROW_SRE}, clk_i, rst_ni)
   `SF_COVER(ReadHold, read_hold_q, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(PickWhileAcked, quiesce_ack_q && (col_q.valid || (row_q.valid && !join_cmd_q)),
-                   clk_i, rst_ni)
   `SF_ASSERT_KNOWN(ColCmdKnown, col_cmd_o.op, clk_i, rst_ni)
   `SF_ASSERT_KNOWN(RowCmdKnown, row_cmd_o.op, clk_i, rst_ni)
   `SF_COVER(WriteMode, write_mode_q, clk_i, rst_ni)
-  `SF_COVER(QuiesceAck, quiesce_ack_q, clk_i, rst_ni)
 
   `SF_ASSERT_NEVER(
       RetireLaneMismatch,
@@ -1028,26 +735,27 @@ module sf_sched
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      stats_cycles    <= 0;
-      stats_busy_sum  <= 0;
-      stats_busy_peak <= 0;
-      stats_steps     <= 0;
-      stats_batches   <= 0;
+      stats_cycles     <= 0;
+      stats_busy_sum   <= 0;
+      stats_busy_peak  <= 0;
+      stats_steps      <= 0;
+      stats_batches    <= 0;
       stats_write_mode <= 0;
     end else if (stats_on) begin
       int busy_now;
       busy_now = $countones(u_maint.busy_q);
-      stats_busy_sum  <= stats_busy_sum + longint'(busy_now);
-      stats_busy_peak <= (busy_now > stats_busy_peak) ? busy_now : stats_busy_peak;
-      stats_steps     <= stats_steps + longint'(mnt_done_valid_o);
-      stats_batches   <= stats_batches + longint'(write_mode_q && !stats_write_mode);
+      stats_busy_sum   <= stats_busy_sum + longint'(busy_now);
+      stats_busy_peak  <= (busy_now > stats_busy_peak) ? busy_now : stats_busy_peak;
+      stats_steps      <= stats_steps + longint'(mnt_done_valid_o);
+      stats_batches    <= stats_batches + longint'(write_mode_q && !stats_write_mode);
       stats_write_mode <= write_mode_q;
-      stats_cycles    <= stats_cycles + 1;
+      stats_cycles     <= stats_cycles + 1;
       if (stats_cycles == longint'(StatsWindow) - 1) begin
         if (stats_steps != 0) begin
-          $display("%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches",
-                   stats_steps, StatsWindow, real'(stats_busy_sum) / real'(StatsWindow), stats_busy_peak,
-                   real'(stats_busy_sum) / real'(stats_steps), stats_batches);
+          $display(
+              "%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches",
+              stats_steps, StatsWindow, real'(stats_busy_sum) / real'(StatsWindow),
+              stats_busy_peak, real'(stats_busy_sum) / real'(stats_steps), stats_batches);
         end
         stats_cycles    <= 0;
         stats_busy_sum  <= 0;
@@ -1060,7 +768,7 @@ module sf_sched
 `endif
 
   logic unused;
-  assign unused = ^{wr_bank_idle, rd_maint_aged, rd_maint_count, rd_pend, rd_retire_i.write, wr_retire_i.write, rd_lookup_found, rd_lookup_idx, rd_lookup_issued, rd_free_onehot, rd_valid[NumRdEntries-1:ReadQueueDepth],
+  assign unused = ^{rd_retire_i.write, wr_retire_i.write, rd_valid[NumRdEntries-1:ReadQueueDepth],
                     wr_valid[NumWrEntries-1:WriteQueueDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
 
 endmodule

@@ -139,7 +139,6 @@ module sf_sched_bank
   cnt_t     [     MaxRanks-1:0]               cas_rd_rank_q;
   cnt_t     [     MaxRanks-1:0]               cas_wr_rank_q;
   cnt_t     [     MaxRanks-1:0][FawSlots-1:0] faw_q;
-  logic     [     MaxRanks-1:0][         2:0] faw_room_q;
 
   // Decoded picks
   phy_row_t                                   row;
@@ -420,16 +419,8 @@ module sf_sched_bank
     end
   end
 
-  // Stage 2 needs the room as stage 1 saw it, one cycle earlier
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      faw_room_q <= '0;
-    end else begin
-      faw_room_q <= faw_room;
-    end
-  end
-
-  assign faw_room_o = faw_room_q;
+  // The hazard state of stage 2 takes the room that its next candidates were qualified with
+  assign faw_room_o = faw_room;
 
   // ---------------------------------------------------------------------------
   // Readiness

@@ -127,8 +127,7 @@ module sf_sched_mode
   assign host_pend   = wr_pend_count_i - wr_maint_count_i
                      - WrCountWidth'(col_q_i.valid && col_q_i.write
                                      && !maint_part[WrIdxWidth'(col_q_i.idx)]);
-  assign host_above  = (host_pend > sched_cfg_i.wr_lo_wm)
-                     ? host_pend - sched_cfg_i.wr_lo_wm : '0;
+  assign host_above = (host_pend > sched_cfg_i.wr_lo_wm) ? host_pend - sched_cfg_i.wr_lo_wm : '0;
   assign host_min    = (host_pend < WrCountWidth'(sched_cfg_i.min_batch))
                      ? host_pend : WrCountWidth'(sched_cfg_i.min_batch);
   // Reads down to a trickle are held back by their return slots, not by the writes, so a batch
@@ -167,8 +166,8 @@ module sf_sched_mode
   assign other_elig = write_mode_q ? rd_elig_open : wr_any_elig_i;
   assign own_aged = write_mode_q ? wr_aged : rd_aged_open;
   assign other_aged = write_mode_q ? rd_aged_open : wr_aged;
-  assign host_due   = host_pend >= sched_cfg_i.wr_hi_wm;
-  assign wb_due     = wr_maint_count_i >= WrCountWidth'(WbTrigger);
+  assign host_due = host_pend >= sched_cfg_i.wr_hi_wm;
+  assign wb_due = wr_maint_count_i >= WrCountWidth'(WbTrigger);
   assign trickle = write_mode_q
       ? wr_pend_count_i < WrCountWidth'(sched_cfg_i.min_batch)
         && rd_pend_count_i >= RdCountWidth'(sched_cfg_i.min_batch)
@@ -180,8 +179,8 @@ module sf_sched_mode
   assign read_long = batch_q >= write_len_q;
   assign switch_mode = write_mode_q
       ? other_elig && (!own_elig || batch_empty || (batch_done && patient && (other_aged || trickle)))
-      : other_elig && (!own_elig || (batch_done && patient && (wb_due || other_aged || trickle))
-                                 || (batch_done && read_long && host_due));
+      : other_elig && (!own_elig || (batch_done && patient
+                                     && (wb_due || other_aged || trickle || (read_long && host_due))));
 
   // A batch is taken when read mode ends, and again in every write-mode cycle without an
   // eligible read, so that a group that only writes drains every write it holds
@@ -231,10 +230,7 @@ module sf_sched_mode
   assign read_hold_o  = read_hold_q;
 
   `SF_ASSERT_NEVER(BatchMemberIssued, |(batch_mask_q & ~wr_pend_i & ~unseen_wr), clk_i, rst_ni)
-  `SF_COVER(
-      BatchByWriteBacks,
-      !write_mode_q && switch_mode && wb_due && !host_due,
-      clk_i, rst_ni)
+  `SF_COVER(BatchByWriteBacks, !write_mode_q && switch_mode && wb_due && !host_due, clk_i, rst_ni)
   `SF_COVER(BatchByAge, !write_mode_q && switch_mode && wr_maint_aged_i && rd_elig_open, clk_i,
             rst_ni)
   `SF_COVER(BatchEnds, write_mode_q && switch_mode && batch_empty, clk_i, rst_ni)

@@ -1,6 +1,6 @@
 // Stage 2 of the pick: one column and one row command across banks per cycle.
-// Candidates come registered from stage 1, so we drop those that conflict with the two
-// picks the stage-1 view has not seen yet, then take the oldest age class with a rotating
+// Candidates come registered from stage 1, so we drop those that the hazard state of the two
+// picks stage 1 has not seen yet marks busy, then take the oldest age class with a rotating
 // priority. Forced rank commands win the row slot, then over-age requests, then the rest.
 `include "sf_assert.svh"
 
@@ -43,22 +43,21 @@ module sf_sched_pick
     input logic       [NumWrEntries-1:0][SlotWidth-1:0] wr_slot_i,
 
     // ACT for a host read still in the enqueue stage; its column is not needed
-    input logic                    fresh_act_i,
+    input logic                          fresh_act_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input dram_addr_t              fresh_addr_i,
+    input dram_addr_t                    fresh_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [SideIdxWidth-1:0] fresh_idx_i,
+    input logic       [SideIdxWidth-1:0] fresh_idx_i,
 
     // Rank-level commands and activate window
     input phy_row_t    [MaxRanks-1:0]      rank_cmd_i,
     input rank_level_e [MaxRanks-1:0]      rank_level_i,
     input logic        [MaxRanks-1:0][2:0] faw_room_i,
 
-    // Picks of the last two cycles
+    // Power-state command or join refresh sent in this cycle, and the picks of the last cycle
+    input row_pick_t row_side_i,
     input col_pick_t col_q_i,
-    input col_pick_t col_qq_i,
     input row_pick_t row_q_i,
-    input row_pick_t row_qq_i,
 
     output col_pick_t                 col_pick_o,
     output logic      [SlotWidth-1:0] col_slot_o,
@@ -66,27 +65,35 @@ module sf_sched_pick
 );
 
   // Candidates clear of the unseen picks
-  logic [NumRdEntries-1:0] rd_col_ok;
-  logic [NumRdEntries-1:0] rd_row_ok;
-  logic [NumWrEntries-1:0] wr_col_ok;
-  logic [NumWrEntries-1:0] wr_row_ok;
-  logic                    fresh_ok;
-  logic [    MaxRanks-1:0] rank_ok;
+  logic      [NumRdEntries-1:0] rd_col_ok;
+  logic      [NumRdEntries-1:0] rd_row_ok;
+  logic      [NumWrEntries-1:0] wr_col_ok;
+  logic      [NumWrEntries-1:0] wr_row_ok;
+  logic                         fresh_ok;
+  logic      [    MaxRanks-1:0] rank_ok;
+  logic      [NumRdEntries-1:0] rd_picked;
+  logic      [NumWrEntries-1:0] wr_picked;
+  col_pick_t                    col_d;
+  row_pick_t                    row_d;
 
   sf_sched_hazard u_hazard (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .timing_cfg_i(timing_cfg_i),
-      .write_mode_i(write_mode_i),
+      .col_i       (col_d),
+      .row_i       (row_d),
+      .row_side_i  (row_side_i),
+      .col_q_i     (col_q_i),
+      .row_q_i     (row_q_i),
+      .rd_pick_i   (rd_picked),
+      .wr_pick_i   (wr_picked),
+      .faw_room_i  (faw_room_i),
       .rd_addr_i   (rd_addr_i),
       .rd_row_act_i(rd_row_act_i),
       .wr_addr_i   (wr_addr_i),
       .wr_row_act_i(wr_row_act_i),
       .fresh_addr_i(fresh_addr_i),
       .rank_cmd_i  (rank_cmd_i),
-      .faw_room_i  (faw_room_i),
-      .col_q_i     (col_q_i),
-      .col_qq_i    (col_qq_i),
-      .row_q_i     (row_q_i),
-      .row_qq_i    (row_qq_i),
       .rd_col_ok_o (rd_col_ok),
       .rd_row_ok_o (rd_row_ok),
       .wr_col_ok_o (wr_col_ok),
@@ -356,8 +363,7 @@ module sf_sched_pick
   // Column slot
   // ---------------------------------------------------------------------------
 
-  col_pick_t col_d;
-  logic      col_other_hit;
+  logic col_other_hit;
 
   always_comb begin
     col_d       = '0;
@@ -405,7 +411,6 @@ module sf_sched_pick
     return idx;
   endfunction
 
-  row_pick_t row_d;
   row_pick_t bank_row;
   logic      bank_row_old;
   row_pick_t fresh_row;
@@ -487,8 +492,15 @@ module sf_sched_pick
   always_comb begin
     col_pick_o       = col_d;
     col_pick_o.valid = col_d.valid && !col_conflict;
-    row_pick_o       = row_d;
   end
+
+  assign row_pick_o = row_d;
+
+  // The hazard state takes the column pick before a rank command of the same cycle can drop it,
+  // which keeps that compare out of the loop. A dropped pick then only holds its bank, its
+  // spacings and its entry back for two cycles.
+  assign rd_picked  = {NumRdEntries{col_d.valid && !write_mode_i}} & rd_col_oh;
+  assign wr_picked  = {NumWrEntries{col_d.valid && write_mode_i}} & wr_col_oh;
 
   // ---------------------------------------------------------------------------
   // Rotating start points
@@ -555,13 +567,15 @@ module sf_sched_pick
              clk_i, rst_ni)
   `SF_COVER(RowForced, |rank_forced, clk_i, rst_ni)
   `SF_COVER(RowOverAge, bank_row.valid && bank_row_old, clk_i, rst_ni)
-  `SF_COVER(RowFreshAct, row_d.valid && !row_d.bank_level && row_d.cmd.op == ROW_ACT
-                         && fresh_row.valid, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(FreshActInWriteMode, fresh_row.valid && write_mode_i, clk_i, rst_ni)
+  `SF_COVER(RowFreshAct,
+            row_d.valid && !row_d.bank_level && row_d.cmd.op == ROW_ACT && fresh_row.valid, clk_i,
+            rst_ni)
   `SF_COVER(RowOtherSide, row_d.valid && row_d.bank_level && row_d.from_write != write_mode_i,
             clk_i, rst_ni)
-  `SF_ASSERT_NEVER(OtherSidePre, row_d.valid && row_d.bank_level && row_d.from_write != write_mode_i
-                                 && row_d.cmd.op != ROW_ACT, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(
+      OtherSidePre,
+      row_d.valid && row_d.bank_level && row_d.from_write != write_mode_i && row_d.cmd.op != ROW_ACT,
+      clk_i, rst_ni)
   `SF_COVER(ColDroppedForRank, col_d.valid && col_conflict, clk_i, rst_ni)
 
 endmodule

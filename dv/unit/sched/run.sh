@@ -91,6 +91,15 @@ for seed in 16 17; do
   run "late_enable_${seed}" +mode=random +seed=${seed} +verilator+seed+${seed} +cycles=10000 +late_enable=3000
 done
 
+# A full write stream in short batches beside over-age reads: every read phase that ends while reads
+# are over age has sent four minimum batches
+run aged_25 +mode=aged +seed=25 +verilator+seed+25 +cycles=10000
+
+# Closed-page reads to one bank group: ACTs and RDs back to back, refresh closes right behind a RD
+for seed in 26 27; do
+  run "onebg_${seed}" +mode=onebg +seed=${seed} +verilator+seed+${seed} +cycles=10000
+done
+
 # Throughput: sequential lines, and random closed-page lines per rank count. These keep 20,000
 # cycles, because their figures still move between 10,000 and 20,000.
 run seq_read +mode=seq +seed=21 +verilator+seed+21 +cycles=20000

@@ -40,6 +40,16 @@ module tb_sched;
   longint collide_line;
   int    collisions;
   int    late_enable;
+  // +mode=aged: a full write stream beside over-age reads, with short write batches
+  bit    aged;
+  int    aged_phase_reads;
+  int    aged_phases;
+  int    aged_short_phases;
+  // +mode=onebg: closed-page reads to one bank group, with frequent urgent refresh
+  bit    onebg;
+  int    act_pairs_at_rrd_l;
+  int    rd_pairs_at_ccd_l;
+  int    closes_near_rd;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -388,6 +398,7 @@ module tb_sched;
         need(t_refsb_b[r][g][k], tim.rfcsb, "ACT after REFsb (RFCSB)");
         need(t_rfmsb_b[r][g][k], tim.rfmsb, "ACT after RFMsb (RFMSB)");
         need(t_act_bg[r][g], tim.rrd_l, "ACT same bank group (RRD_L)");
+        if (cyc - t_act_bg[r][g] == longint'(tim.rrd_l)) act_pairs_at_rrd_l++;
         need(t_act_rank[r], tim.rrd_s, "ACT same rank (RRD_S)");
         need(t_refsb[r], tim.refsbrd, "ACT after REFsb (REFSBRD)");
         need(faw_hist[r][3], tim.faw, "fifth ACT (FAW)");
@@ -439,6 +450,7 @@ module tb_sched;
         for (int g = 0; g < MaxBankGroups; g++) begin
           for (int k = 0; k < MaxBanks; k++) begin
             if (cmd.op == ROW_PREAB || k == cmd.bank) begin
+              if (open_b[r][g][k] && cyc - t_rd[r][g][k] <= longint'(tim.rtp) + 2) closes_near_rd++;
               close_bank(r, g, k, "PREsb/PREab");
             end
           end
@@ -524,6 +536,7 @@ module tb_sched;
       violation("CAS to a row that is not open");
     end
     need(t_act[r][g][k], tim.rcd, "CAS after ACT (RCD)");
+    if (t == 0 && cyc - t_cas[r][g][0] == longint'(tim.ccd_l)) rd_pairs_at_ccd_l++;
     for (int r2 = 0; r2 < MaxRanks; r2++) begin
       for (int g2 = 0; g2 < MaxBankGroups; g2++) begin
         for (int p = 0; p < 2; p++) begin
@@ -922,7 +935,7 @@ module tb_sched;
         if (!wrs[s].busy && free_slot < 0) free_slot = s;
       end
       if (free_slot >= 0) begin
-        if (mix) begin
+        if (mix || aged) begin
           a = seq_addr(wr_pos);
           wr_pos++;
         end else if (mode == "seq") begin
@@ -994,11 +1007,15 @@ module tb_sched;
         if (collide_due) begin
           a = dram_addr_t'(collide_line);
           collisions++;
-        end else if (mode == "seq" || mix) begin
+        end else if (mode == "seq" || mix || aged) begin
           a = seq_addr(seq_pos);
           seq_pos++;
         end else begin
           a = random_addr();
+          if (onebg) begin
+            a.bg  = BgWidth'(3);
+            a.row = RowWidth'($urandom % 2);
+          end
         end
         rd_req_valid  = 1'b1;
         rd_req.addr   = a;
@@ -1175,6 +1192,7 @@ module tb_sched;
       rd_slot_of_entry[col_cmd.entry.idx] = col_cmd.slot;
     end
     observe_col();
+    if (aged) check_read_phase();
     if (row_cmd.op == ROW_PDE) begin
       check_rank_idle(row_cmd.rank, "PDE");
       pde_count++;
@@ -1226,6 +1244,31 @@ module tb_sched;
     if (debug && cyc % 500 == 0) show_stuck();
   endtask
 
+  // A read phase that ends while reads wait past the age cap must have sent four minimum batches.
+  // Reads and writes go to different lines here, so every waiting read is eligible.
+  task automatic check_read_phase();
+    bit over_age;
+    if (col_cmd.op == COL_RD) aged_phase_reads++;
+    if (col_cmd.op != COL_WR) return;
+    if (aged_phase_reads > 0) begin
+      over_age = 1'b0;
+      for (int s = 0; s < RrbDepth; s++) begin
+        if (rds[s].busy && rds[s].state == 0 && cyc - rds[s].acc > longint'(scfg.age_cap) + 64) begin
+          over_age = 1'b1;
+        end
+      end
+      aged_phases++;
+      if (over_age && aged_phase_reads < 4 * int'(scfg.min_batch)) begin
+        aged_short_phases++;
+        if (aged_short_phases <= 3) begin
+          $display("SHORT cyc %0d read phase of %0d reads with over-age reads waiting", cyc,
+                   aged_phase_reads);
+        end
+      end
+    end
+    aged_phase_reads = 0;
+  endtask
+
   // Debug view of reads that wait far beyond the age cap
   task automatic show_stuck();
     $display("MODE cyc %0d write_mode %0d batch %0d wr_pend %0d rd_elig %0d wr_elig %0d rd_aged %0d wr_aged %0d host_left %0d",
@@ -1233,43 +1276,43 @@ module tb_sched;
              u_sched.wr_any_elig, u_sched.rd_host_aged, u_sched.u_mode.wr_aged, u_sched.u_mode.host_left_q);
     for (int r = 0; r < MaxRanks; r++) begin
       $display("RANK cyc %0d rank %0d pd %0d sr %0d any %0d exit %0d act %0d pre %0d busy %0d due %0d urgent %0d pullin %0d rfm %0d/%0d blk_act %0d blk_cas %0d cmd %0d lvl %0d all_closed %0d preab_ok %0d",
-               cyc, r, u_sched.u_rank.in_pd_q[r], u_sched.u_rank.in_sr_q[r], u_sched.u_bank.any_rank_q[r],
+               cyc, r, u_sched.u_ctrl.u_rank.in_pd_q[r], u_sched.u_ctrl.u_rank.in_sr_q[r], u_sched.u_bank.any_rank_q[r],
                u_sched.u_bank.exit_rank_q[r], u_sched.u_bank.act_rank_q[r], u_sched.u_bank.pre_rank_q[r],
-               u_sched.rank_busy[r], refresh_req[r].ref_due, refresh_req[r].ref_urgent, refresh_req[r].ref_pullin,
+               u_sched.u_ctrl.rank_busy[r], refresh_req[r].ref_due, refresh_req[r].ref_urgent, refresh_req[r].ref_pullin,
                refresh_req[r].rfm_due, refresh_req[r].rfm_urgent, u_sched.blk_act_rank[r], u_sched.blk_cas_rank[r],
                u_sched.rank_cmd[r].op, u_sched.rank_level[r], u_sched.all_closed[r], u_sched.preab_ok[r]);
     end
     for (int e = 0; e < NumWrEntriesTb; e++) begin
-      if (debug_writes && u_sched.u_wr_queue.valid_q[e] && !u_sched.u_wr_queue.issued_q[e]) begin
+      if (debug_writes && u_sched.u_sides.u_wr_queue.valid_q[e] && !u_sched.u_sides.u_wr_queue.issued_q[e]) begin
         dram_addr_t a;
         int b;
-        a = u_sched.u_wr_queue.addr_q[e];
+        a = u_sched.u_sides.u_wr_queue.addr_q[e];
         b = {a.rank, a.bg, a.bank};
         $display("WRQ cyc %0d entry %0d r%0d g%0d b%0d row %0d blk %0d/%0d/%0d hit %0d age %0d open %0d row %0d colrdy %0d rowrdy %0d act_ok %0d pre_ok %0d col_ok %0d",
-                 cyc, e, a.rank, a.bg, a.bank, a.row, u_sched.u_wr_queue.blk_valid_q[e],
-                 u_sched.u_wr_queue.blk_issued_q[e], u_sched.u_wr_queue.blk_idx_q[e], u_sched.u_wr_queue.hit_q[e],
-                 u_sched.u_wr_queue.age_q[e], u_sched.u_bank.open_q[b], u_sched.u_bank.row_q[b],
-                 u_sched.u_wr_queue.col_ready_o[e], u_sched.u_wr_queue.row_ready_o[e], u_sched.u_bank.act_ok_o[b],
+                 cyc, e, a.rank, a.bg, a.bank, a.row, u_sched.u_sides.u_wr_queue.blk_valid_q[e],
+                 u_sched.u_sides.u_wr_queue.blk_issued_q[e], u_sched.u_sides.u_wr_queue.blk_idx_q[e], u_sched.u_sides.u_wr_queue.hit_q[e],
+                 u_sched.u_sides.u_wr_queue.age_q[e], u_sched.u_bank.open_q[b], u_sched.u_bank.row_q[b],
+                 u_sched.u_sides.u_wr_queue.col_ready_o[e], u_sched.u_sides.u_wr_queue.row_ready_o[e], u_sched.u_bank.act_ok_o[b],
                  u_sched.u_bank.pre_ok_o[b], u_sched.u_bank.col_ok_wr_o[b]);
       end
     end
     for (int s = 0; s < RrbDepth; s++) begin
       if (rds[s].busy && rds[s].state == 0 && cyc - rds[s].acc > 3 * scfg.age_cap) begin
         for (int e = 0; e < ReadQueueDepth; e++) begin
-          if (u_sched.u_rd_queue.valid_q[e] && u_sched.u_rd_queue.slot_q[e] == RrbIdxWidth'(s)) begin
+          if (u_sched.u_sides.u_rd_queue.valid_q[e] && u_sched.u_sides.u_rd_queue.slot_q[e] == RrbIdxWidth'(s)) begin
             dram_addr_t a;
             int b;
-            a = u_sched.u_rd_queue.addr_q[e];
+            a = u_sched.u_sides.u_rd_queue.addr_q[e];
             b = {a.rank, a.bg, a.bank};
             $display("STUCK cyc %0d slot %0d entry %0d wait %0d r%0d g%0d b%0d row %0d issued %0d blk %0d/%0d/%0d hit %0d age %0d mode %0d open %0d row %0d colrdy %0d rowrdy %0d act_ok %0d pre_ok %0d col_ok %0d rankcmd %0d lvl %0d",
                      cyc, s, e, cyc - rds[s].acc, a.rank, a.bg, a.bank, a.row,
-                     u_sched.u_rd_queue.issued_q[e], u_sched.u_rd_queue.blk_valid_q[e],
-                     u_sched.u_rd_queue.blk_issued_q[e], u_sched.u_rd_queue.blk_idx_q[e],
-                     u_sched.u_rd_queue.hit_q[e], u_sched.u_rd_queue.age_q[e], u_sched.write_mode_q,
-                     u_sched.u_bank.open_q[b], u_sched.u_bank.row_q[b], u_sched.u_rd_queue.col_ready_o[e],
-                     u_sched.u_rd_queue.row_ready_o[e], u_sched.u_bank.act_ok_o[b], u_sched.u_bank.pre_ok_o[b],
-                     u_sched.u_bank.col_ok_rd_o[b], u_sched.u_rank.rank_cmd_o[a.rank].op,
-                     u_sched.u_rank.rank_level_o[a.rank]);
+                     u_sched.u_sides.u_rd_queue.issued_q[e], u_sched.u_sides.u_rd_queue.blk_valid_q[e],
+                     u_sched.u_sides.u_rd_queue.blk_issued_q[e], u_sched.u_sides.u_rd_queue.blk_idx_q[e],
+                     u_sched.u_sides.u_rd_queue.hit_q[e], u_sched.u_sides.u_rd_queue.age_q[e], u_sched.write_mode_q,
+                     u_sched.u_bank.open_q[b], u_sched.u_bank.row_q[b], u_sched.u_sides.u_rd_queue.col_ready_o[e],
+                     u_sched.u_sides.u_rd_queue.row_ready_o[e], u_sched.u_bank.act_ok_o[b], u_sched.u_bank.pre_ok_o[b],
+                     u_sched.u_bank.col_ok_rd_o[b], u_sched.u_ctrl.u_rank.rank_cmd_o[a.rank].op,
+                     u_sched.u_ctrl.u_rank.rank_level_o[a.rank]);
           end
         end
       end
@@ -1366,6 +1409,14 @@ module tb_sched;
     wr_pos = longint'(2048);
     next_rd_port = 0;
     mix = mode == "mix";
+    aged = mode == "aged";
+    onebg = mode == "onebg";
+    aged_phase_reads = 0;
+    aged_phases = 0;
+    aged_short_phases = 0;
+    act_pairs_at_rrd_l = 0;
+    rd_pairs_at_ccd_l = 0;
+    closes_near_rd = 0;
     hold = mix || $test$plusargs("hold");
     if (!$value$plusargs("return_delay=%d", return_delay)) return_delay = 24;
     if (!$value$plusargs("mix_ports=%d", mix_ports)) mix_ports = 1;
@@ -1433,6 +1484,25 @@ module tb_sched;
       set_population((ranks == 0) ? 1 : ranks, 3, 2);
       random_timing(1'b1);
       scfg.page_policy = PAGE_CLOSED;
+    end else if (aged) begin
+      // Batches of 8 writes from a full write queue, against 16 reads owed to over-age reads
+      set_population(1, 3, 2);
+      random_timing(1'b1);
+      scfg.page_policy = PAGE_OPEN;
+      scfg.min_batch   = 6'd4;
+      scfg.wr_hi_wm    = 7'd60;
+      scfg.wr_lo_wm    = 7'd56;
+      scfg.age_cap     = 12'd128;
+      wr_rate          = 100;
+    end else if (onebg) begin
+      // ACTs and RDs back to back in bank group 3, and refresh closes right behind the RDs
+      set_population(1, 3, 2);
+      random_timing(1'b1);
+      scfg.page_policy  = PAGE_OPEN;
+      tim.refi          = 16'd300;
+      rcfg.same_bank    = seed_value % 2;
+      rcfg.postpone_max = 4'd1;
+      rcfg.pullin_max   = 4'd0;
     end else if (mode == "sparse") begin
       // Requests a few cycles apart, so they keep meeting ranks on their way into power-down
       set_population((ranks == 0) ? 2 : ranks, 2, 1);
@@ -1580,6 +1650,18 @@ module tb_sched;
     end
     if (mode == "closed") begin
       $display("RESULT act_rate=%0.3f bound=%0.3f ratio=%0.3f", act_rate, bound, act_rate / bound);
+    end
+    if (aged) begin
+      $display("RESULT read_phases=%0d short_with_over_age_reads=%0d", aged_phases, aged_short_phases);
+      if (aged_phases == 0) fail("no read phase ended");
+      if (aged_short_phases != 0) fail("read phases shorter than four minimum batches while reads were over age");
+    end
+    if (onebg) begin
+      $display("RESULT act_pairs_at_rrd_l=%0d rd_pairs_at_ccd_l=%0d refresh_closes_near_rd=%0d",
+               act_pairs_at_rrd_l, rd_pairs_at_ccd_l, closes_near_rd);
+      if (act_pairs_at_rrd_l == 0 || rd_pairs_at_ccd_l == 0 || closes_near_rd == 0) begin
+        fail("the run did not reach ACT pairs at RRD_L, RD pairs at CCD_L and refresh closes behind a RD");
+      end
     end
     if (errors == 0 && violations == 0) $display("PASS");
     else $display("FAIL");

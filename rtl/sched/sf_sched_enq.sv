@@ -1,0 +1,333 @@
+// Enqueue stage of one group. Accepted host reads, host writes and maintenance reads wait here
+// one cycle while the write queue finds the youngest queued write to their line, which becomes
+// their blocker, and then enter their queue side together with any write-back of that cycle.
+// A host read to an idle, closed bank also offers its ACT to stage 2 from here.
+`include "sf_assert.svh"
+
+module sf_sched_enq
+  import sf_pkg::*;
+  import sf_sched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic running_i,
+
+    // Host requests; the port of a request is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         rd_req_valid_i,
+    input  host_rd_req_t rd_req_i,
+    output logic         rd_req_ready_o,
+    input  logic         wr_req_valid_i,
+    input  host_wr_req_t wr_req_i,
+    output logic         wr_req_ready_o,
+    output logic         accept_o,
+
+    // Maintenance reads accepted by the maintenance unit
+    input logic                       mnt_accept_i,
+    input logic     [MdbIdxWidth-1:0] mnt_accept_slot_i,
+    input mnt_req_t                   mnt_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Write-back entering the write side in this cycle
+    input logic                         wb_valid_i,
+    input logic                         wb_alloc_i,
+    input logic       [MdbIdxWidth-1:0] wb_slot_i,
+    input dram_addr_t                   wb_addr_i,
+    input logic                         wb_poison_i,
+
+    // Youngest queued write to each line of the stage
+    output dram_addr_t [2:0]                 lookup_addr_o,
+    input  logic       [2:0]                 lookup_found_i,
+    input  logic       [2:0][WrIdxWidth-1:0] lookup_idx_i,
+    input  logic       [2:0]                 lookup_issued_i,
+
+    // Queue and bank state
+    input logic [ReadQueueDepth-1:0]               rd_host_valid_i,
+    input logic [  NumFlatBanks-1:0]               bank_open_i,
+    input logic [  NumFlatBanks-1:0]               bank_open_d_i,
+    input logic [  NumFlatBanks-1:0][RowWidth-1:0] bank_row_d_i,
+    input logic [  NumFlatBanks-1:0]               act_ok_i,
+    input logic                                    rd_bank_idle_i,
+    input logic                                    read_open_i,
+
+    // Allocation into the read side (port 0 host read, port 1 maintenance read)
+    output logic       [1:0]                 rd_alloc_valid_o,
+    output logic       [1:0][RdIdxWidth-1:0] rd_alloc_idx_o,
+    output dram_addr_t [1:0]                 rd_alloc_addr_o,
+    output logic       [1:0][ SlotWidth-1:0] rd_alloc_slot_o,
+    output logic       [1:0]                 rd_alloc_blk_valid_o,
+    output logic       [1:0][WrIdxWidth-1:0] rd_alloc_blk_idx_o,
+    output logic       [1:0]                 rd_alloc_blk_issued_o,
+    output logic       [1:0]                 rd_alloc_hit_o,
+
+    // Allocation into the write side (port 0 host write, port 1 write-back)
+    output logic       [           1:0]                 wr_alloc_valid_o,
+    output logic       [           1:0][WrIdxWidth-1:0] wr_alloc_idx_o,
+    output dram_addr_t [           1:0]                 wr_alloc_addr_o,
+    output logic       [           1:0][ SlotWidth-1:0] wr_alloc_slot_o,
+    output logic       [           1:0]                 wr_alloc_blk_valid_o,
+    output logic       [           1:0][WrIdxWidth-1:0] wr_alloc_blk_idx_o,
+    output logic       [           1:0]                 wr_alloc_blk_issued_o,
+    output logic       [           1:0]                 wr_alloc_hit_o,
+    output logic                                        young_clear_valid_o,
+    output logic       [WrIdxWidth-1:0]                 young_clear_idx_o,
+
+    // Host write of the stage, for the dirty check of the maintenance steps
+    output logic                         host_wr_valid_o,
+    output dram_addr_t                   host_wr_addr_o,
+    output logic       [WdbIdxWidth-1:0] host_wr_idx_o,
+
+    // ACT of the host read in the stage
+    output logic                          fresh_act_o,
+    output dram_addr_t                    fresh_addr_o,
+    output logic       [SideIdxWidth-1:0] fresh_idx_o,
+
+    // Ranks with a request in the stage, or in the stage one cycle ago
+    output logic [MaxRanks-1:0] rank_busy_o,
+    output logic                busy_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Acceptance
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                     valid;
+    logic [EntryIdxWidth-1:0] idx;
+    dram_addr_t               addr;
+    logic [SlotWidth-1:0]     slot;
+  } host_rd_stage_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [WdbIdxWidth-1:0] idx;
+    dram_addr_t             addr;
+  } host_wr_stage_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [MdbIdxWidth-1:0] slot;
+    dram_addr_t             addr;
+  } maint_rd_stage_t;
+
+  host_rd_stage_t                       enq_rd_q;
+  host_wr_stage_t                       enq_wr_q;
+  maint_rd_stage_t                      enq_mnt_q;
+
+  logic            [ReadQueueDepth-1:0] rd_free;
+  logic            [ReadQueueDepth-1:0] rd_reserved;
+  logic                                 rd_free_valid;
+  logic            [ReadQueueDepth-1:0] rd_free_onehot;
+  logic            [ EntryIdxWidth-1:0] rd_free_idx;
+
+  always_comb begin
+    rd_reserved = '0;
+    rd_reserved[enq_rd_q.idx] = enq_rd_q.valid;
+  end
+  assign rd_free = ~rd_host_valid_i & ~rd_reserved;
+
+  sf_ffs #(
+      .N(ReadQueueDepth)
+  ) u_rd_free (
+      .req_i       (rd_free),
+      .start_mask_i('0),
+      .valid_o     (rd_free_valid),
+      .onehot_o    (rd_free_onehot),
+      .idx_o       (rd_free_idx)
+  );
+
+  logic rd_accept;
+  logic wr_accept;
+
+  assign rd_req_ready_o = running_i && rd_free_valid;
+  assign wr_req_ready_o = running_i;
+  assign rd_accept      = rd_req_valid_i && rd_req_ready_o;
+  assign wr_accept      = wr_req_valid_i && wr_req_ready_o;
+  assign accept_o       = rd_accept || wr_accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_rd_q  <= '0;
+      enq_wr_q  <= '0;
+      enq_mnt_q <= '0;
+    end else begin
+      enq_rd_q.valid  <= rd_accept;
+      enq_rd_q.idx    <= rd_free_idx;
+      enq_rd_q.addr   <= rd_req_i.addr;
+      enq_rd_q.slot   <= rd_req_i.slot;
+      enq_wr_q.valid  <= wr_accept;
+      enq_wr_q.idx    <= wr_req_i.slot;
+      enq_wr_q.addr   <= wr_req_i.addr;
+      enq_mnt_q.valid <= mnt_accept_i;
+      enq_mnt_q.slot  <= mnt_accept_slot_i;
+      enq_mnt_q.addr  <= mnt_req_i.addr;
+    end
+  end
+
+  assign busy_o = enq_rd_q.valid || enq_wr_q.valid || enq_mnt_q.valid;
+
+  assign host_wr_valid_o = enq_wr_q.valid;
+  assign host_wr_addr_o = enq_wr_q.addr;
+  assign host_wr_idx_o = enq_wr_q.idx;
+
+  // ---------------------------------------------------------------------------
+  // Blockers
+  // ---------------------------------------------------------------------------
+
+  assign lookup_addr_o[0] = enq_rd_q.addr;
+  assign lookup_addr_o[1] = enq_mnt_q.addr;
+  assign lookup_addr_o[2] = enq_wr_q.addr;
+
+  // Writes of this stage are older than its reads: host write, then the write-back
+  typedef struct packed {
+    logic                  valid;
+    logic [WrIdxWidth-1:0] idx;
+    logic                  issued;
+  } blocker_t;
+
+  function automatic blocker_t read_blocker(input dram_addr_t addr, input logic found,
+                                            input logic [WrIdxWidth-1:0] idx, input logic issued);
+    blocker_t blk;
+    if (wb_alloc_i && wb_addr_i == addr) begin
+      blk.valid  = 1'b1;
+      blk.idx    = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_slot_i);
+      blk.issued = 1'b0;
+    end else if (enq_wr_q.valid && enq_wr_q.addr == addr) begin
+      blk.valid  = 1'b1;
+      blk.idx    = WrIdxWidth'(enq_wr_q.idx);
+      blk.issued = 1'b0;
+    end else begin
+      blk.valid  = found;
+      blk.idx    = idx;
+      blk.issued = issued;
+    end
+    return blk;
+  endfunction
+
+  blocker_t rd_blk;
+  blocker_t mnt_blk;
+  blocker_t wr_blk;
+
+  assign rd_blk = read_blocker(
+      enq_rd_q.addr, lookup_found_i[0], lookup_idx_i[0], lookup_issued_i[0]
+  );
+  assign mnt_blk = read_blocker(
+      enq_mnt_q.addr, lookup_found_i[1], lookup_idx_i[1], lookup_issued_i[1]
+  );
+  assign wr_blk.valid = lookup_found_i[2];
+  assign wr_blk.idx = lookup_idx_i[2];
+  assign wr_blk.issued = lookup_issued_i[2];
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+
+  function automatic logic alloc_hit(input dram_addr_t addr);
+    return bank_open_d_i[flat_bank(addr)] && bank_row_d_i[flat_bank(addr)] == addr.row;
+  endfunction
+
+  assign rd_alloc_valid_o      = {enq_mnt_q.valid, enq_rd_q.valid};
+  assign rd_alloc_idx_o[0]     = RdIdxWidth'(enq_rd_q.idx);
+  assign rd_alloc_idx_o[1]     = RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(enq_mnt_q.slot);
+  assign rd_alloc_addr_o       = {enq_mnt_q.addr, enq_rd_q.addr};
+  assign rd_alloc_slot_o[0]    = enq_rd_q.slot;
+  assign rd_alloc_slot_o[1]    = SlotWidth'(enq_mnt_q.slot);
+  assign rd_alloc_blk_valid_o  = {mnt_blk.valid, rd_blk.valid};
+  assign rd_alloc_blk_idx_o    = {mnt_blk.idx, rd_blk.idx};
+  assign rd_alloc_blk_issued_o = {mnt_blk.issued, rd_blk.issued};
+  assign rd_alloc_hit_o        = {alloc_hit(enq_mnt_q.addr), alloc_hit(enq_rd_q.addr)};
+
+  // A poisoned write-back carries its flag in the top slot bit
+  assign wr_alloc_valid_o      = {wb_alloc_i, enq_wr_q.valid};
+  assign wr_alloc_idx_o[0]     = WrIdxWidth'(enq_wr_q.idx);
+  assign wr_alloc_idx_o[1]     = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_slot_i);
+  assign wr_alloc_addr_o       = {wb_addr_i, enq_wr_q.addr};
+  assign wr_alloc_slot_o[0]    = SlotWidth'(enq_wr_q.idx);
+  assign wr_alloc_slot_o[1]    = {wb_poison_i, (SlotWidth - 1)'(wb_slot_i)};
+  assign wr_alloc_blk_valid_o  = {1'b0, wr_blk.valid};
+  assign wr_alloc_blk_idx_o    = {WrIdxWidth'(0), wr_blk.idx};
+  assign wr_alloc_blk_issued_o = {1'b0, wr_blk.issued};
+  assign wr_alloc_hit_o        = {alloc_hit(wb_addr_i), alloc_hit(enq_wr_q.addr)};
+  assign young_clear_valid_o   = enq_wr_q.valid && wr_blk.valid;
+  assign young_clear_idx_o     = wr_blk.idx;
+
+  // ---------------------------------------------------------------------------
+  // ACT from the enqueue stage
+  // ---------------------------------------------------------------------------
+
+  // A host read to an idle, closed bank may be activated from the enqueue stage, two cycles
+  // before its entry reaches stage 2. Its bank readiness is taken at acceptance, so it has the
+  // age of a stage-1 result and the pick filters it against the unseen picks as usual.
+  logic enq_rd_act_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_rd_act_ok_q <= 1'b0;
+    end else begin
+      enq_rd_act_ok_q <= act_ok_i[flat_bank(rd_req_i.addr)];
+    end
+  end
+
+  assign fresh_act_o  = enq_rd_q.valid && enq_rd_act_ok_q && rd_bank_idle_i
+                     && !bank_open_i[flat_bank(
+      enq_rd_q.addr
+  )] && read_open_i;
+  assign fresh_addr_o = enq_rd_q.addr;
+  assign fresh_idx_o = SideIdxWidth'(enq_rd_q.idx);
+
+  // ---------------------------------------------------------------------------
+  // Ranks with requests on their way into the queue
+  // ---------------------------------------------------------------------------
+
+  // The queue summaries are registered and see a new entry only two cycles after its enqueue
+  // stage, so the ranks of the last enqueue stage stay busy for the cycle between.
+  logic [MaxRanks-1:0] enq_ranks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_ranks_q <= '0;
+    end else begin
+      enq_ranks_q <= '0;
+      if (enq_rd_q.valid) begin
+        enq_ranks_q[enq_rd_q.addr.rank] <= 1'b1;
+      end
+      if (enq_wr_q.valid) begin
+        enq_ranks_q[enq_wr_q.addr.rank] <= 1'b1;
+      end
+      if (enq_mnt_q.valid) begin
+        enq_ranks_q[enq_mnt_q.addr.rank] <= 1'b1;
+      end
+      if (wb_alloc_i) begin
+        enq_ranks_q[wb_addr_i.rank] <= 1'b1;
+      end
+    end
+  end
+
+  logic [MaxRanks-1:0] rank_busy;
+
+  always_comb begin
+    rank_busy = enq_ranks_q;
+    if (enq_rd_q.valid) begin
+      rank_busy[enq_rd_q.addr.rank] = 1'b1;
+    end
+    if (enq_wr_q.valid) begin
+      rank_busy[enq_wr_q.addr.rank] = 1'b1;
+    end
+    if (enq_mnt_q.valid) begin
+      rank_busy[enq_mnt_q.addr.rank] = 1'b1;
+    end
+    if (wb_valid_i) begin
+      rank_busy[wb_addr_i.rank] = 1'b1;
+    end
+  end
+
+  assign rank_busy_o = rank_busy;
+
+  `SF_ASSERT_NEVER(WriteBackFindsWrite,
+                   wb_alloc_i && lookup_found_i[2] && enq_wr_q.addr == wb_addr_i && !enq_wr_q.valid,
+                   clk_i, rst_ni)
+
+  logic unused;
+  assign unused = ^{rd_free_onehot};
+
+endmodule
