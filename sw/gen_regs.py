@@ -195,10 +195,12 @@ Addresses from 0x2800 up are unmapped.
 Bus behaviour
 ~~~~~~~~~~~~~
 
-Every access is held with ``pready`` low for at least three wait states, so
-the read multiplexers and the RAS sub-bus each get a registered stage. The
-testbench must accept any number of wait states, because partial writes to the
-RAS window and init-list accesses that meet a player read take longer.
+A register or init-list access is held with ``pready`` low for three wait
+states, so the read multiplexers and the RAS sub-bus each get a registered
+stage. A partial write to the RAS window takes six. An access answered with
+``pslverr`` takes two, and so does a ``CHAN_CMD`` write of HEALTHY while
+``CTRL.ENABLE`` is set, which is ignored. The testbench must accept any number
+of wait states.
 
 ``paddr[1:0]`` is ignored. A write with some ``pstrb`` bits clear changes only
 the enabled bytes, in every window. ``pprot`` is ignored.
@@ -254,7 +256,8 @@ second. Reads return the RAM contents of the addressed half. The RAM is not
 cleared by reset, so an entry reads as undefined until it has been written.
 
 While the player runs (``STATUS.INIT_BUSY``) the window answers every access
-with ``pslverr``. Firmware loads the list, writes ``INIT_LEN``, writes 1 to
+with ``pslverr``. The player reads the RAM only in that time, so a window
+access never waits for it. Firmware loads the list, writes ``INIT_LEN``, writes 1 to
 ``CTRL.INIT_START`` and polls ``STATUS.INIT_DONE``. An ``INIT_LEN`` above 256
 plays 256 entries, and zero sets ``INIT_DONE`` at once.
 

@@ -1,8 +1,9 @@
 // APB register block.
 // An access is captured in its first access cycle, sent to one of three targets
 // (core registers, the RAS window over the register sub-bus, or the init-list
-// RAM) and answered from registers, so every access has at least three wait
-// states. Partial writes to the RAS window are done as read, merge and write.
+// RAM) and answered from registers, so every access that reaches a target has
+// three wait states. Partial writes to the RAS window are done as read, merge
+// and write.
 `include "sf_assert.svh"
 
 module sf_csr
@@ -94,7 +95,6 @@ module sf_csr
   logic    [31:0] core_rdata;
   logic           core_error;
   logic           init_req;
-  logic           init_ready;
   logic           init_rsp_valid;
   logic    [31:0] init_rdata;
   logic           ras_req;
@@ -174,9 +174,7 @@ module sf_csr
               state_d = ApbDone;
             end else begin
               init_req = 1'b1;
-              if (init_ready) begin
-                state_d = ApbWait;
-              end
+              state_d  = ApbWait;
             end
           end
           TargetNone: begin
@@ -297,7 +295,6 @@ module sf_csr
       .req_high_i    (addr_q[2]),
       .req_wdata_i   (wdata_q),
       .req_strb_i    (strb_q),
-      .req_ready_o   (init_ready),
       .rsp_valid_o   (init_rsp_valid),
       .rsp_rdata_o   (init_rdata),
       .init_rd_en_i  (init_rd_en_i),
@@ -317,6 +314,5 @@ module sf_csr
   `SF_COVER(InitWindowBusy, state_q == ApbIssue && target_q == TargetInit && window_busy, clk_i,
             rst_ni)
   `SF_COVER(RasMerge, state_q == ApbMerge, clk_i, rst_ni)
-  `SF_COVER(InitWaitsForPlayer, init_req && !init_ready, clk_i, rst_ni)
 
 endmodule

@@ -7,14 +7,13 @@ module sf_csr_init
     input logic clk_i,
     input logic rst_ni,
 
-    // Window access, held until the response
+    // Window access, one cycle
     input  logic                     req_valid_i,
     input  logic                     req_write_i,
     input  logic [InitAddrWidth-1:0] req_entry_i,
     input  logic                     req_high_i,
     input  logic [             31:0] req_wdata_i,
     input  logic [              3:0] req_strb_i,
-    output logic                     req_ready_o,
     output logic                     rsp_valid_o,
     output logic [             31:0] rsp_rdata_o,
 
@@ -29,7 +28,6 @@ module sf_csr_init
   logic                      rsp_high_q;
   logic                      rsp_read_q;
   logic [              31:0] byte_mask;
-  logic                      window_go;
   logic                      ram_req;
   logic                      ram_we;
   logic [ InitAddrWidth-1:0] ram_addr;
@@ -39,14 +37,10 @@ module sf_csr_init
     {8{req_strb_i[3]}}, {8{req_strb_i[2]}}, {8{req_strb_i[1]}}, {8{req_strb_i[0]}}
   };
 
-  // The player owns the RAM in any cycle it reads; the window access waits.
-  assign window_go = req_valid_i && !init_rd_en_i;
-  assign req_ready_o = window_go;
-
   // Staging register
   always_comb begin
     staging_d = staging_q;
-    if (window_go && req_write_i) begin
+    if (req_valid_i && req_write_i) begin
       if (req_high_i) begin
         staging_d[63:32] = (staging_q[63:32] & ~byte_mask) | (req_wdata_i & byte_mask);
       end else begin
@@ -55,8 +49,9 @@ module sf_csr_init
     end
   end
 
-  // RAM port
-  assign ram_req  = init_rd_en_i || (window_go && (!req_write_i || req_high_i));
+  // RAM port. The player reads only while INIT_BUSY is set, and the register
+  // block turns every window access away then, so the two never share a cycle.
+  assign ram_req  = init_rd_en_i || (req_valid_i && (!req_write_i || req_high_i));
   assign ram_we   = !init_rd_en_i && req_write_i;
   assign ram_addr = init_rd_en_i ? init_rd_addr_i : req_entry_i;
 
@@ -80,7 +75,7 @@ module sf_csr_init
       rsp_read_q  <= 1'b0;
     end else begin
       staging_q   <= staging_d;
-      rsp_valid_q <= window_go;
+      rsp_valid_q <= req_valid_i;
       rsp_high_q  <= req_high_i;
       rsp_read_q  <= !req_write_i;
     end
@@ -91,5 +86,6 @@ module sf_csr_init
   assign init_rd_data_o = ram_rdata;
 
   `SF_ASSERT_NEVER(ReqDuringResponse, req_valid_i && rsp_valid_q, clk_i, rst_ni)
+  `SF_ASSERT_NEVER(WindowMeetsPlayer, req_valid_i && init_rd_en_i, clk_i, rst_ni)
 
 endmodule

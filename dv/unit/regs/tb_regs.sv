@@ -193,6 +193,13 @@ module tb_regs;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle in which pready was last high
+  longint unsigned pready_cycle = 0;
+
+  always @(posedge clk) begin
+    if (pready) pready_cycle <= cycle;
+  end
+
   function automatic void check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -201,7 +208,9 @@ module tb_regs;
     end
   endfunction
 
-  // APB master
+  // APB master; wait_states holds the count of the last access
+  int unsigned wait_states = 0;
+
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int unsigned waits;
@@ -220,6 +229,7 @@ module tb_regs;
       waits++;
     end while (!pready && waits < 64);
     check(pready, $sformatf("pready within 64 cycles at 0x%04x", addr));
+    wait_states = waits - 1;
     rdata = prdata;
     err   = pslverr;
     psel    <= 1'b0;
@@ -382,7 +392,9 @@ module tb_regs;
     expect_error(1'b0, 16'h1840);
     expect_error(1'b0, 16'h2800);
     expect_error(1'b1, 16'hfffc);
+    check(wait_states == 2, $sformatf("pslverr after %0d wait states, expected 2", wait_states));
     expect_read(16'h0010, 32'h0000_042c, "POP unchanged by erroring writes");
+    check(wait_states == 3, $sformatf("core read after %0d wait states, expected 3", wait_states));
     end_test();
   endtask
 
@@ -501,6 +513,7 @@ module tb_regs;
     // The window is closed while the list plays
     apb(1'b0, 16'h2000, '0, '0, unused, err);
     check(err, {what, ": init-list read while busy gives pslverr"});
+    check(wait_states == 2, $sformatf("%s: pslverr after %0d wait states, expected 2", what, wait_states));
     rd(16'h0004, status);
     check(status[0] && !status[1], {what, ": INIT_BUSY while playing"});
 
@@ -553,7 +566,9 @@ module tb_regs;
     wr(16'h2014, 32'h9abc_def0);
     expect_read(16'h2010, 32'h1234_5678, "entry 2 low");
     expect_read(16'h2014, 32'h9abc_def0, "entry 2 high");
+    check(wait_states == 3, $sformatf("init-list read after %0d wait states, expected 3", wait_states));
     wr(16'h2010, 32'h0000_00aa, 4'b0001);
+    check(wait_states == 3, $sformatf("init-list write after %0d wait states, expected 3", wait_states));
     expect_read(16'h2010, 32'h1234_5678, "low word waits for the high word");
     wr(16'h2014, 32'h0000_5500, 4'b0010);
     expect_read(16'h2010, 32'h1234_56aa, "staged low byte committed");
@@ -656,8 +671,10 @@ module tb_regs;
     expect_read(16'h1028, 32'(ev.addr), "LOG_ADDR");
     expect_read(16'h102c, 32'h8000_0074, "LOG_INFO CE channel 2 device 7");
     expect_read(16'h1010, 32'h0000_0002, "IRQ_STATUS CE");
+    check(wait_states == 3, $sformatf("RAS read after %0d wait states, expected 3", wait_states));
     check(!irq, "irq low while disabled");
-    wr(16'h1014, 32'h0000_0002);
+    wr(16'h1014, 32'h0000_0002, 4'b0001);
+    check(wait_states == 6, $sformatf("partial RAS write after %0d wait states, expected 6", wait_states));
     repeat (2) @(posedge clk);
     check(irq, "irq high once enabled");
     wr(16'h1010, 32'h0000_0002);
@@ -732,6 +749,7 @@ module tb_regs;
     check(host_cfg.enable, "CTRL.ENABLE drives host_cfg");
     wr(16'h1004, 32'h0000_0012);
     wr(16'h1004, 32'h0000_0002);
+    check(wait_states == 2, $sformatf("ignored HEALTHY write after %0d wait states, expected 2", wait_states));
     expect_read(16'h1000, 32'h0000_0010, "HEALTHY write ignored while enabled");
     wr(16'h0000, 32'h0000_0000);
     wr(16'h1004, 32'h0000_0002);
