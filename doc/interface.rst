@@ -888,10 +888,12 @@ Each (group, rank, channel) has two marks. Each device (group, rank, channel,
 device) has a leaky bucket, and each channel has one. A bucket adds one per
 event charged to it and leaks one count every ``LEAK`` cycles, floored at
 zero. Device buckets are leaked by a sweep that visits the 40 buckets of a
-group and channel one per cycle, so a ``RAS_DEV.LEAK`` below 40 leaks at the
-sweep rate, and a leak that meets a charge of the same bucket in the same
-cycle is skipped. A bucket that reaches its threshold restarts from zero. A
-threshold of zero turns the bucket's action off.
+group and channel one per cycle, so a ``RAS_DEV.LEAK`` below 41 leaks once
+every LEAK x ceil(41 / LEAK) cycles (41 at LEAK 1). A leak that meets a charge
+of the same bucket in the same cycle is skipped. The RAS unit design (leaky
+buckets and marks) gives the cycle in which each bucket leaks. A bucket that
+reaches its threshold restarts from zero. A threshold of zero turns the
+bucket's action off.
 
 * An unmarked correction of device d charges d's bucket once per line. So does
   a rebuilt suspect channel whose rebuilt and received codewords differ in

@@ -63,10 +63,30 @@ one read, add and compare per cycle. A bucket that reaches
 takes the first free mark of its group, rank and channel. With both marks used
 it charges the channel bucket instead.
 
-A sweep leaks the device buckets. Every ``RAS_DEV.LEAK`` cycles it visits the
-40 buckets of every bank, one per cycle, and takes one count from each, so a
-leak interval below 40 cycles leaks at the sweep rate. A leak that meets a
-charge of the same bucket in the same cycle is skipped.
+A sweep leaks the device buckets. A leak timer counts cycles while
+``RAS_DEV.LEAK`` is nonzero and holds at zero while it is zero. In the cycle
+in which the timer has reached LEAK - 1 it ticks and restarts from zero. A
+tick that finds no sweep running starts one, and a tick during a sweep is
+lost. The sweep visits bucket 0 in the cycle after its tick and bucket i
+(rank times 10 plus device) i cycles later, in every group and channel at
+once, and takes one count from each bucket that is not empty. It ends after
+bucket 39. Sweeps therefore start every LEAK cycles for a LEAK of 41 and up,
+and every LEAK x ceil(41 / LEAK) cycles below that (41 cycles at LEAK 1, 80 at
+LEAK 40).
+
+A write of LEAK does not restart the timer. The new value applies from the
+cycle before the APB write completes, and a timer already at or past the new
+LEAK - 1 ticks in that cycle. The phase is known when LEAK has been zero for
+at least 40 cycles: if LEAK is then written to L and takes effect in cycle W,
+bucket i leaks in cycle W + L + i and once per sweep period after that.
+
+A decode event that sf_ras receives in cycle n charges its buckets in cycle
+n + 1, the cycle after its input register. A leak that meets a charge of the
+same bucket in the same cycle is skipped, so the bucket ends one count higher
+than if the leak had come first. For example, take THRESHOLD 3 and a bucket
+that holds one count. Charged in its leak cycle it holds two, and the next
+charge takes a mark. Charged one cycle later it holds one, and the next
+charge does not.
 
 A channel bucket is charged by every suspect line and every missing burst of
 that channel, by every alert retry the channel started, and by device buckets

@@ -38,6 +38,7 @@ module sf_ras_bucket
   logic [NumChannels-1:0][              15:0] raised;
   logic [NumChannels-1:0][              15:0] leaking;
   logic [NumChannels-1:0]                     at_threshold;
+  logic [NumChannels-1:0]                     leak_meets_hit;
   logic [           15:0]                     below_q;
   logic                                       armed_q;
 
@@ -55,9 +56,10 @@ module sf_ras_bucket
       // the threshold exactly when the level is at least the registered threshold minus one
       at_threshold[c] = armed_q && level[c] >= below_q;
       leaking[c] = bucket_q[c][leak_index_i];
+      leak_meets_hit[c] = leak_i && hit_i[c] && leak_index_i == index[c];
 
       // A leak that meets a hit on the same bucket is skipped
-      if (leak_i && leaking[c] != '0 && !(hit_i[c] && leak_index_i == index[c])) begin
+      if (leak_i && leaking[c] != '0 && !leak_meets_hit[c]) begin
         bucket_d[c][leak_index_i] = leaking[c] - 1'b1;
       end
       if (hit_i[c]) begin
@@ -99,6 +101,6 @@ module sf_ras_bucket
                rst_ni)
   end
   `SF_COVER(BucketOver, over_q != '0, clk_i, rst_ni)
-  `SF_COVER(LeakMeetsHit, leak_i && hit_i[0] && leak_index_i == index[0], clk_i, rst_ni)
+  `SF_COVER(LeakMeetsHit, leak_meets_hit != '0, clk_i, rst_ni)
 
 endmodule

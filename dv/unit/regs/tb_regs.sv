@@ -781,6 +781,40 @@ module tb_regs;
     repeat (4) @(posedge clk);
   endtask
 
+  // One decode event into the RAS unit in the given cycle
+  task automatic event_at(input longint unsigned when, input int unsigned group, input dec_event_t ev);
+    do @(negedge clk); while (cycle < when);
+    check(cycle == when, $sformatf("event due in cycle %0d, sent in %0d", when, cycle));
+    event_valid[group] <= 1'b1;
+    dec_event[group]   <= ev;
+    @(negedge clk);
+    event_valid <= '0;
+  endtask
+
+  // Bucket 13 of group 0 (rank 1, channel 2, device 3) holds one count at THRESHOLD 3 when LEAK
+  // goes from zero to 64, so it leaks 64 + 13 cycles after the value takes effect. The second
+  // charge meets that leak or comes one cycle later, and only a skipped leak lets the third
+  // take a mark.
+  task automatic leak_trial(input bit meets);
+    localparam int unsigned Leak = 64;
+    localparam int unsigned Bucket = 13;
+    longint unsigned leak_cycle;
+    string what;
+    what = meets ? "charge in the leak cycle" : "charge one cycle after the leak";
+    wr(16'h0600, 32'h0001_0003);
+    repeat (200) @(posedge clk);
+    wr(16'h0600, 32'h0000_0003);
+    repeat (48) @(posedge clk);
+    ce_burst(0, 2'd1, 2, 4'd3, 1);
+    wr(16'h0600, (32'(Leak) << 16) | 32'h3);
+    @(negedge clk);
+    leak_cycle = pready_cycle - 1 + Leak + Bucket;
+    event_at(leak_cycle - (meets ? 1 : 0), 0, ce_event(2'd1, 2, 4'd3));
+    ce_burst(0, 2'd1, 2, 4'd3, 1);
+    expect_read(16'h1100 + 4 * 7, meets ? 32'h0000_0013 : 32'h0, what);
+    wr(16'h1100 + 4 * 7, 32'h0);
+  endtask
+
   task automatic test_buckets();
     logic [31:0] data;
     dec_event_t  ue;
@@ -841,6 +875,10 @@ module tb_regs;
     expect_read(16'h1100 + 4 * 15, 32'h0, "leaked bucket stays below the threshold");
     ce_burst(0, 2'd3, 0, 4'd9, 1);
     expect_read(16'h1100 + 4 * 15, 32'h0000_0019, "mark after the leak");
+
+    // Leak and charge of one bucket in one cycle
+    leak_trial(1'b0);
+    leak_trial(1'b1);
 
     wr(16'h0600, 32'h1000_0010);
     wr(16'h0604, 32'h1000_0040);
