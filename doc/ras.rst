@@ -81,12 +81,16 @@ at least 40 cycles: if LEAK is then written to L and takes effect in cycle W,
 bucket i leaks in cycle W + L + i and once per sweep period after that.
 
 A decode event that sf_ras receives in cycle n charges its buckets in cycle
-n + 1, the cycle after its input register. A leak that meets a charge of the
-same bucket in the same cycle is skipped, so the bucket ends one count higher
-than if the leak had come first. For example, take THRESHOLD 3 and a bucket
-that holds one count. Charged in its leak cycle it holds two, and the next
-charge takes a mark. Charged one cycle later it holds one, and the next
-charge does not.
+n + 1, the cycle after its input register. The event leaves the RAIM stage six
+cycles after its stripe leaves alignment (interface specification, Read
+alignment), so a read whose RD reaches the PHY in cycle t charges in cycle
+t + max(r, rd_lat[c]) + 8, with r and c as given there.
+
+A leak that meets a charge of the same bucket in the same cycle is skipped,
+so the bucket ends one count higher than if the leak had come first. For
+example, take THRESHOLD 3 and a bucket that holds one count. Charged in its
+leak cycle it holds two, and the next charge takes a mark. Charged one cycle
+later it holds one, and the next charge does not.
 
 A channel bucket is charged by every suspect line and every missing burst of
 that channel, by every alert retry the channel started, and by device buckets
