@@ -1,7 +1,7 @@
-// One-hot to index encoder, one OR tree per index bit
+// One-hot to index encoder, one OR tree per index bit. A wider index than N needs is zero-extended.
 module sf_onehot_enc #(
     parameter int unsigned N = 8,
-    localparam int unsigned IdxWidth = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned IdxWidth = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic [       N-1:0] onehot_i,
     output logic [IdxWidth-1:0] idx_o

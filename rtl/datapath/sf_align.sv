@@ -8,7 +8,9 @@
 
 module sf_align
   import sf_pkg::*;
-(
+#(
+    parameter int unsigned RecordDepth = AlignDepth
+) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input phy_cfg_t                      phy_cfg_i,
@@ -33,8 +35,6 @@ module sf_align
     output logic                        idle_o
 );
 
-  // A read lives at most 64 cycles, one more than the largest alert_window or rd_lat_max
-  localparam int unsigned RecordDepth = 64;
   localparam int unsigned RecordIdxWidth = $clog2(RecordDepth);
   localparam int unsigned CountWidth = RecordIdxWidth + 1;
   localparam int unsigned StampWidth = 8;

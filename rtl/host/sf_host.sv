@@ -8,7 +8,11 @@ module sf_host
   import sf_pkg::*;
   import sf_host_pkg::*;
 #(
-    parameter int unsigned IdWidth = AxiIdWidthDflt
+    parameter int unsigned IdWidth           = AxiIdWidthDflt,
+    parameter int unsigned ReadTableDepth    = PortReadDepth,
+    parameter int unsigned AwFifoDepth       = PortWriteDepth,
+    parameter int unsigned ReturnBufferDepth = RrbDepth,
+    parameter int unsigned WriteBufferDepth  = WdbDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -145,7 +149,8 @@ module sf_host
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
 
     sf_host_rd_port #(
-        .IdWidth(IdWidth)
+        .IdWidth(IdWidth),
+        .Depth  (ReadTableDepth)
     ) u_rd_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -181,7 +186,8 @@ module sf_host
     );
 
     sf_host_wr_port #(
-        .IdWidth(IdWidth)
+        .IdWidth(IdWidth),
+        .Depth  (AwFifoDepth)
     ) u_wr_port (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -215,7 +221,9 @@ module sf_host
   // Groups
   for (genvar g = 0; g < NumGroups; g++) begin : g_group
 
-    sf_host_rd_group u_rd_group (
+    sf_host_rd_group #(
+        .Depth(ReturnBufferDepth)
+    ) u_rd_group (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .floor_i        (host_cfg_i.rd_floor),
@@ -241,7 +249,9 @@ module sf_host
         .rrb_rd_data_o  (rrb_rd_data[g])
     );
 
-    sf_host_wr_group u_wr_group (
+    sf_host_wr_group #(
+        .Depth(WriteBufferDepth)
+    ) u_wr_group (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .line_valid_i    (grp_line_valid[g]),

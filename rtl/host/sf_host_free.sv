@@ -6,7 +6,7 @@
 
 module sf_host_free #(
     parameter int unsigned Depth = 128,
-    localparam int unsigned IdxWidth = $clog2(Depth)
+    parameter int unsigned IdxWidth = $clog2(Depth)
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -18,13 +18,16 @@ module sf_host_free #(
     output logic [   Depth-1:0] free_o
 );
 
+  localparam int unsigned FoundWidth = $clog2(Depth);
+
   logic [Depth-1:0] free_d, free_q;
   logic cand_valid_d, cand_valid_q;
   logic [IdxWidth-1:0] cand_idx_d, cand_idx_q;
-  logic                pick_valid;
-  logic [   Depth-1:0] pick_onehot;
-  logic [IdxWidth-1:0] pick_idx;
-  logic                take;
+  logic                  pick_valid;
+  logic [     Depth-1:0] pick_onehot;
+  logic [FoundWidth-1:0] pick_idx;
+  logic [  IdxWidth-1:0] pick_wide;
+  logic                  take;
 
   // Lowest free index, from the registered bitmap only because the release comes late
   sf_ffs #(
@@ -37,6 +40,13 @@ module sf_host_free #(
       .idx_o       (pick_idx)
   );
 
+  // Zero-extended when the caller wants a wider index
+  if (IdxWidth > FoundWidth) begin : g_wide
+    assign pick_wide = {{(IdxWidth - FoundWidth) {1'b0}}, pick_idx};
+  end else begin : g_exact
+    assign pick_wide = pick_idx;
+  end
+
   assign take = (alloc_i || !cand_valid_q) && pick_valid;
 
   always_comb begin
@@ -46,7 +56,7 @@ module sf_host_free #(
     if (take) begin
       free_d       = free_d & ~pick_onehot;
       cand_valid_d = 1'b1;
-      cand_idx_d   = pick_idx;
+      cand_idx_d   = pick_wide;
     end
     if (release_valid_i) begin
       free_d[release_idx_i] = 1'b1;

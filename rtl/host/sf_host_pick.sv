@@ -3,7 +3,7 @@
 
 module sf_host_pick #(
     parameter int unsigned N = 128,
-    localparam int unsigned IdxWidth = $clog2(N)
+    parameter int unsigned IdxWidth = $clog2(N)
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -13,9 +13,12 @@ module sf_host_pick #(
     output logic [IdxWidth-1:0] idx_o
 );
 
-  logic [N-1:0] start_q;
-  logic [N-1:0] onehot;
-  logic [N-1:0] above;
+  localparam int unsigned FoundWidth = $clog2(N);
+
+  logic [         N-1:0] start_q;
+  logic [         N-1:0] onehot;
+  logic [         N-1:0] above;
+  logic [FoundWidth-1:0] first_idx;
 
   sf_ffs #(
       .N(N)
@@ -24,8 +27,15 @@ module sf_host_pick #(
       .start_mask_i(start_q),
       .valid_o     (valid_o),
       .onehot_o    (onehot),
-      .idx_o       (idx_o)
+      .idx_o       (first_idx)
   );
+
+  // Zero-extended when the caller wants a wider index
+  if (IdxWidth > FoundWidth) begin : g_wide
+    assign idx_o = {{(IdxWidth - FoundWidth) {1'b0}}, first_idx};
+  end else begin : g_exact
+    assign idx_o = first_idx;
+  end
 
   // Everything above the pick starts the next search
   sf_smear #(

@@ -8,7 +8,9 @@
 module sf_host_rd_group
   import sf_pkg::*;
   import sf_host_pkg::*;
-(
+#(
+    parameter int unsigned Depth = RrbDepth
+) (
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic [NumPorts-1:0][7:0] floor_i,
@@ -46,6 +48,7 @@ module sf_host_rd_group
 
   localparam int unsigned HeldWidth = RrbIdxWidth + 1;
   localparam int unsigned ReserveWidth = HeldWidth + PortIdxWidth;
+  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
   typedef struct packed {
     logic [PortIdxWidth-1:0]  port;
@@ -58,10 +61,11 @@ module sf_host_rd_group
   logic                   req_take;
   logic                   readout;
   logic [RrbIdxWidth-1:0] readout_slot;
-  logic [   RrbDepth-1:0] slot_free;
+  logic [      Depth-1:0] slot_free;
 
   sf_host_free #(
-      .Depth(RrbDepth)
+      .Depth   (Depth),
+      .IdxWidth(RrbIdxWidth)
   ) u_free (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -75,7 +79,7 @@ module sf_host_rd_group
 
   // Floors and caps, clamped to the slot count
   function automatic logic [HeldWidth-1:0] clamp(input logic [7:0] value);
-    return ({1'b0, value} > 9'(RrbDepth)) ? HeldWidth'(RrbDepth) : value;
+    return ({1'b0, value} > 9'(Depth)) ? HeldWidth'(Depth) : value;
   endfunction
 
   logic [NumPorts-1:0][HeldWidth-1:0] floor_d, floor_q;
@@ -147,7 +151,7 @@ module sf_host_rd_group
   end
 
   // Owner of every slot
-  owner_t [RrbDepth-1:0] owner_q;
+  owner_t [Depth-1:0] owner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,7 +251,7 @@ module sf_host_rd_group
       floor_q  <= '0;
       limit_q  <= '0;
       held_q   <= '0;
-      free_q   <= HeldWidth'(RrbDepth);
+      free_q   <= HeldWidth'(Depth);
       others_q <= '0;
     end else begin
       floor_q  <= floor_d;
@@ -261,14 +265,14 @@ module sf_host_rd_group
   // Read return buffer
   sf_ram_1r1w #(
       .Width(LineWidth),
-      .Depth(RrbDepth)
+      .Depth(Depth)
   ) u_rrb (
       .clk_i  (clk_i),
       .we_i   (rrb_wr_valid_i),
-      .waddr_i(rrb_wr_meta_i.tag.slot[RrbIdxWidth-1:0]),
+      .waddr_i(rrb_wr_meta_i.tag.slot[AddrWidth-1:0]),
       .wdata_i(rrb_wr_data_i),
       .re_i   (readout),
-      .raddr_i(readout_slot),
+      .raddr_i(readout_slot[AddrWidth-1:0]),
       .rdata_o(rrb_rd_data_o)
   );
 
@@ -317,7 +321,7 @@ module sf_host_rd_group
 
     `SF_ASSERT(OthersExact, others_q[p] == others, clk_i, rst_ni)
     `SF_ASSERT(FloorFindsSlot,
-               settled_q && (floor_sum <= ReserveWidth'(RrbDepth)) && (held_q[p] < floor_q[p])
+               settled_q && (floor_sum <= ReserveWidth'(Depth)) && (held_q[p] < floor_q[p])
                |-> allowed[p] && (ReserveWidth'(free_q) > others_q[p]),
                clk_i, rst_ni)
     `SF_ASSERT(HeldWithinLimit, settled_q |-> held_q[p] <= limit_q[p], clk_i, rst_ni)
@@ -325,13 +329,12 @@ module sf_host_rd_group
               rst_ni)
   end
 
-  `SF_ASSERT(FreeCount, ReserveWidth'(free_q) == ReserveWidth'(RrbDepth) - held_sum, clk_i, rst_ni)
+  `SF_ASSERT(FreeCount, ReserveWidth'(free_q) == ReserveWidth'(Depth) - held_sum, clk_i, rst_ni)
   `SF_ASSERT(FreeListCount, $countones(slot_free) + int'(slot_valid) == int'(free_q), clk_i, rst_ni)
-  `SF_ASSERT(HeldWithinSlots, held_sum <= ReserveWidth'(RrbDepth), clk_i, rst_ni)
-  `SF_ASSERT(
-      ReserveCovered,
-      settled_q && (floor_sum <= ReserveWidth'(RrbDepth)) |-> reserved <= ReserveWidth'(free_q),
-      clk_i, rst_ni)
+  `SF_ASSERT(HeldWithinSlots, held_sum <= ReserveWidth'(Depth), clk_i, rst_ni)
+  `SF_ASSERT(ReserveCovered,
+             settled_q && (floor_sum <= ReserveWidth'(Depth)) |-> reserved <= ReserveWidth'(free_q),
+             clk_i, rst_ni)
 `endif
 
   `SF_ASSERT(ReqHeld, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o),

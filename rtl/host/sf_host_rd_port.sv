@@ -7,7 +7,8 @@ module sf_host_rd_port
   import sf_pkg::*;
   import sf_host_pkg::*;
 #(
-    parameter int unsigned IdWidth = AxiIdWidthDflt
+    parameter int unsigned IdWidth = AxiIdWidthDflt,
+    parameter int unsigned Depth   = PortReadDepth
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -52,7 +53,7 @@ module sf_host_rd_port
     input  logic [  NumGroups-1:0][LineWidth-1:0] rrb_rd_data_i
 );
 
-  localparam int unsigned CountWidth = $clog2(PortReadDepth + 1);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
 
   typedef struct packed {
     logic [IdWidth-1:0]  id;
@@ -66,7 +67,7 @@ module sf_host_rd_port
   logic                     free_valid;
   logic [TableIdxWidth-1:0] free_entry;
 
-  assign arready_o = enable_i && (outstanding_q < CountWidth'(PortReadDepth));
+  assign arready_o = enable_i && (outstanding_q < CountWidth'(Depth));
   assign ar_take   = arvalid_i && arready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,7 +126,8 @@ module sf_host_rd_port
   logic                   credit;
 
   sf_host_rd_table #(
-      .IdWidth(IdWidth)
+      .IdWidth(IdWidth),
+      .Depth  (Depth)
   ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -185,10 +187,10 @@ module sf_host_rd_port
       .free_entry_o (free_entry)
   );
 
-  `SF_ASSERT(ReadsInRange, outstanding_q <= CountWidth'(PortReadDepth), clk_i, rst_ni)
+  `SF_ASSERT(ReadsInRange, outstanding_q <= CountWidth'(Depth), clk_i, rst_ni)
   `SF_ASSERT_NEVER(ReadoutGrantUnasked, (readout_grant_i & ~readout_req_o) != '0, clk_i, rst_ni)
   `SF_ASSERT(ReadoutGrantOne, $onehot0(readout_grant_i), clk_i, rst_ni)
   `SF_COVER(ReadError, map_valid && insert_err, clk_i, rst_ni)
-  `SF_COVER(ReadsFull, outstanding_q == CountWidth'(PortReadDepth), clk_i, rst_ni)
+  `SF_COVER(ReadsFull, outstanding_q == CountWidth'(Depth), clk_i, rst_ni)
 
 endmodule

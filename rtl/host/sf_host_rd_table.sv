@@ -1,4 +1,4 @@
-// Read table of one port: 128 entries, each held from its decode until its last R beat.
+// Read table of one port: Depth entries (128 in the product), each held from its decode until its last R beat.
 // Reads with one ID are chained twice, once in acceptance order for return and once over the
 // reads that need a group for dispatch. A read may move to a group offer only when its dispatch
 // predecessor is offered, and the offer is held until that predecessor holds a slot, so an older
@@ -10,7 +10,8 @@ module sf_host_rd_table
   import sf_pkg::*;
   import sf_host_pkg::*;
 #(
-    parameter int unsigned IdWidth = AxiIdWidthDflt
+    parameter int unsigned IdWidth = AxiIdWidthDflt,
+    parameter int unsigned Depth   = PortReadDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,7 +50,6 @@ module sf_host_rd_table
     input logic [TableIdxWidth-1:0] free_entry_i
 );
 
-  localparam int unsigned Depth = PortReadDepth;
   localparam int unsigned IdxWidth = TableIdxWidth;
   localparam int unsigned QueueDepth = 2;
 
@@ -105,7 +105,8 @@ module sf_host_rd_table
   logic [IdxWidth-1:0] cand_entry;
 
   sf_host_free #(
-      .Depth(Depth)
+      .Depth   (Depth),
+      .IdxWidth(IdxWidth)
   ) u_free (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -182,14 +183,16 @@ module sf_host_rd_table
   assign rtail_rsel    = |(rtail_hit & rsel_q);
 
   sf_onehot_enc #(
-      .N(Depth)
+      .N       (Depth),
+      .IdxWidth(IdxWidth)
   ) u_dtail_enc (
       .onehot_i(dtail_hit),
       .idx_o   (dtail_idx)
   );
 
   sf_onehot_enc #(
-      .N(Depth)
+      .N       (Depth),
+      .IdxWidth(IdxWidth)
   ) u_rtail_enc (
       .onehot_i(rtail_hit),
       .idx_o   (rtail_idx)
@@ -215,7 +218,8 @@ module sf_host_rd_table
                           && (insert_group_i == (g != 0));
 
     sf_host_pick #(
-        .N(Depth)
+        .N       (Depth),
+        .IdxWidth(IdxWidth)
     ) u_pick (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -253,7 +257,8 @@ module sf_host_rd_table
   assign push_idx     = direct ? direct_idx : ret_idx;
 
   sf_host_pick #(
-      .N(Depth)
+      .N       (Depth),
+      .IdxWidth(IdxWidth)
   ) u_ret_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

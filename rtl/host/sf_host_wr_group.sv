@@ -6,7 +6,9 @@
 module sf_host_wr_group
   import sf_pkg::*;
   import sf_host_pkg::*;
-(
+#(
+    parameter int unsigned Depth = WdbDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,14 +31,17 @@ module sf_host_wr_group
     output logic [  LineWidth-1:0] wdb_rd_data_o
 );
 
+  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+
   // Slots
   logic                   slot_valid;
   logic [WdbIdxWidth-1:0] slot;
   logic                   req_take;
-  logic [   WdbDepth-1:0] slot_free;
+  logic [      Depth-1:0] slot_free;
 
   sf_host_free #(
-      .Depth(WdbDepth)
+      .Depth   (Depth),
+      .IdxWidth(WdbIdxWidth)
   ) u_free (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -93,14 +98,14 @@ module sf_host_wr_group
   // Write data buffer
   sf_ram_1r1w #(
       .Width(LineWidth),
-      .Depth(WdbDepth)
+      .Depth(Depth)
   ) u_wdb (
       .clk_i  (clk_i),
       .we_i   (req_take),
-      .waddr_i(slot),
+      .waddr_i(slot[AddrWidth-1:0]),
       .wdata_i(line_data_i[req_port]),
       .re_i   (wdb_rd_en_i),
-      .raddr_i(wdb_rd_slot_i),
+      .raddr_i(wdb_rd_slot_i[AddrWidth-1:0]),
       .rdata_o(wdb_rd_data_o)
   );
 

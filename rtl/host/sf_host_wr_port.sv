@@ -8,7 +8,8 @@ module sf_host_wr_port
   import sf_pkg::*;
   import sf_host_pkg::*;
 #(
-    parameter int unsigned IdWidth = AxiIdWidthDflt
+    parameter int unsigned IdWidth = AxiIdWidthDflt,
+    parameter int unsigned Depth   = PortWriteDepth
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -45,7 +46,7 @@ module sf_host_wr_port
     input  logic       [NumGroups-1:0] line_grant_i
 );
 
-  localparam int unsigned CountWidth = $clog2(PortWriteDepth + 1);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned Lines = 2;
   localparam int unsigned BDepth = 2;
 
@@ -80,7 +81,7 @@ module sf_host_wr_port
   logic                  aw_take;
   logic                  b_take;
 
-  assign awready_o = enable_i && (outstanding_q < CountWidth'(PortWriteDepth));
+  assign awready_o = enable_i && (outstanding_q < CountWidth'(Depth));
   assign aw_take   = awvalid_i && awready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -133,15 +134,15 @@ module sf_host_wr_port
   assign map_entry.resp  = map_meta.shape_err ? AXI_SLVERR : (map_decerr ? AXI_DECERR : AXI_OKAY);
 
   // AW FIFO, never full because it holds only outstanding writes
-  aw_entry_t                                aw_head;
-  logic                                     aw_empty;
-  logic                                     aw_full;
-  logic                                     aw_pop;
-  logic      [$clog2(PortWriteDepth+1)-1:0] aw_count;
+  aw_entry_t                         aw_head;
+  logic                              aw_empty;
+  logic                              aw_full;
+  logic                              aw_pop;
+  logic      [$clog2(Depth + 1)-1:0] aw_count;
 
   sf_fifo #(
       .Width($bits(aw_entry_t)),
-      .Depth(PortWriteDepth)
+      .Depth(Depth)
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -276,7 +277,7 @@ module sf_host_wr_port
   assign b_take   = bvalid_o && bready_i;
 
   // Checks
-  `SF_ASSERT(WritesInRange, outstanding_q <= CountWidth'(PortWriteDepth), clk_i, rst_ni)
+  `SF_ASSERT(WritesInRange, outstanding_q <= CountWidth'(Depth), clk_i, rst_ni)
   `SF_ASSERT(AwFifoWithinOutstanding, aw_count <= outstanding_q, clk_i, rst_ni)
   `SF_ASSERT(BFifoWithinOutstanding, CountWidth'(b_count) <= outstanding_q, clk_i, rst_ni)
   `SF_ASSERT_NEVER(AwFifoOverflow, map_valid && aw_full, clk_i, rst_ni)
@@ -288,6 +289,6 @@ module sf_host_wr_port
              clk_i, rst_ni)
   `SF_COVER(WriteError, head_valid && head_err, clk_i, rst_ni)
   `SF_COVER(StrobeError, w_take && strb_bad && (aw_head.resp == AXI_OKAY), clk_i, rst_ni)
-  `SF_COVER(WritesFull, outstanding_q == CountWidth'(PortWriteDepth), clk_i, rst_ni)
+  `SF_COVER(WritesFull, outstanding_q == CountWidth'(Depth), clk_i, rst_ni)
 
 endmodule

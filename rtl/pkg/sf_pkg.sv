@@ -44,6 +44,10 @@ package sf_pkg;
   localparam int unsigned InitEntryWidth  = 64;
   localparam int unsigned ErrorLogDepth   = 32;
 
+  // Aligner records. A read lives at most 64 cycles, one more than the largest alert_window or
+  // rd_lat_max.
+  localparam int unsigned AlignDepth      = 64;
+
   localparam int unsigned RrbIdxWidth     = $clog2(RrbDepth);
   localparam int unsigned WdbIdxWidth     = $clog2(WdbDepth);
   localparam int unsigned MdbIdxWidth     = $clog2(MdbDepth);

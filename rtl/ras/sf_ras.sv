@@ -9,7 +9,9 @@
 module sf_ras
   import sf_pkg::*;
   import sf_ras_pkg::*;
-(
+#(
+    parameter int unsigned LogDepth = ErrorLogDepth
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input ras_cfg_t ras_cfg_i,
@@ -448,7 +450,9 @@ module sf_ras
 
   assign log_pop = reg_write && word == WordLogPop;
 
-  sf_ras_log u_log (
+  sf_ras_log #(
+      .Depth(LogDepth)
+  ) u_log (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .push_i    (log_push),

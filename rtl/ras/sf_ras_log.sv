@@ -4,7 +4,9 @@
 module sf_ras_log
   import sf_pkg::*;
   import sf_ras_pkg::*;
-(
+#(
+    parameter int unsigned Depth = ErrorLogDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -22,10 +24,11 @@ module sf_ras_log
 );
 
   localparam int unsigned LostWidth = EventWidth + unsigned'($clog2(NumLogSources));
+  localparam int unsigned IdxWidth = $clog2(Depth);
 
-  log_entry_t [ErrorLogDepth-1:0]                 entry_q;
-  logic       [  LogIdxWidth-1:0]                 rd_ptr_q;
-  logic       [  LogIdxWidth-1:0]                 wr_ptr_q;
+  log_entry_t [        Depth-1:0]                 entry_q;
+  logic       [     IdxWidth-1:0]                 rd_ptr_q;
+  logic       [     IdxWidth-1:0]                 wr_ptr_q;
   logic       [LogCountWidth-1:0]                 count_q;
   logic       [             15:0]                 overflow_q;
   logic                                           dropped_q;
@@ -65,7 +68,7 @@ module sf_ras_log
   assign pop   = pop_i && count_q != '0;
 
   // The entry popped in this cycle makes room only from the next one
-  assign room  = LogCountWidth'(ErrorLogDepth) - count_q;
+  assign room  = LogCountWidth'(Depth) - count_q;
   assign limit = room >= LogCountWidth'(2'd2) ? 2'd2 : 2'(room);
 
   // The first two sources that push, in priority order, are the candidates. Each source
@@ -115,8 +118,8 @@ module sf_ras_log
       overflow_q <= '0;
       dropped_q  <= 1'b0;
     end else begin
-      rd_ptr_q   <= rd_ptr_q + LogIdxWidth'(pop);
-      wr_ptr_q   <= wr_ptr_q + LogIdxWidth'(accepted);
+      rd_ptr_q   <= rd_ptr_q + IdxWidth'(pop);
+      wr_ptr_q   <= wr_ptr_q + IdxWidth'(accepted);
       count_q    <= count_q + LogCountWidth'(accepted) - LogCountWidth'(pop);
       dropped_q  <= lost != '0;
       overflow_q <= overflow_sum[16] ? '1 : overflow_sum[15:0];
@@ -138,10 +141,10 @@ module sf_ras_log
   assign overflow_o = overflow_q;
   assign dropped_o  = dropped_q;
 
-  `SF_ASSERT(CountInRange, count_q <= LogCountWidth'(ErrorLogDepth), clk_i, rst_ni)
-  `SF_ASSERT(PointersAgree, wr_ptr_q == rd_ptr_q + count_q[LogIdxWidth-1:0], clk_i, rst_ni)
+  `SF_ASSERT(CountInRange, count_q <= LogCountWidth'(Depth), clk_i, rst_ni)
+  `SF_ASSERT(PointersAgree, wr_ptr_q == rd_ptr_q + count_q[IdxWidth-1:0], clk_i, rst_ni)
   `SF_ASSERT(EventCounted, push_i[0] |-> events_i[0] != '0, clk_i, rst_ni)
-  `SF_COVER(LogFull, count_q == LogCountWidth'(ErrorLogDepth), clk_i, rst_ni)
+  `SF_COVER(LogFull, count_q == LogCountWidth'(Depth), clk_i, rst_ni)
   `SF_COVER(TwoPushes, accepted == 2'd2, clk_i, rst_ni)
   `SF_COVER(ThirdLost, accepted == 2'd2 && lost != '0, clk_i, rst_ni)
   `SF_ASSERT(AcceptedWithinRoom, LogCountWidth'(accepted) <= room, clk_i, rst_ni)

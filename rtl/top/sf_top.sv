@@ -4,7 +4,17 @@
 module sf_top
   import sf_pkg::*;
 #(
-  parameter int unsigned IdWidth = AxiIdWidthDflt
+  parameter int unsigned IdWidth           = AxiIdWidthDflt,
+
+  // Queue, buffer and replay depths. The defaults are the product's, and the layout runs of the
+  // larger units override them.
+  parameter int unsigned ReadTableDepth    = PortReadDepth,
+  parameter int unsigned AwFifoDepth       = PortWriteDepth,
+  parameter int unsigned ReturnBufferDepth = RrbDepth,
+  parameter int unsigned WriteBufferDepth  = WdbDepth,
+  parameter int unsigned ReplayEntries     = ReplayDepth,
+  parameter int unsigned AlignRecordDepth  = AlignDepth,
+  parameter int unsigned ErrorLogEntries   = ErrorLogDepth
 ) (
   input  logic                                                   clk_i,
   input  logic                                                   rst_ni,
@@ -280,7 +290,11 @@ module sf_top
 
   // Host front end
   sf_host #(
-    .IdWidth (IdWidth)
+    .IdWidth          (IdWidth),
+    .ReadTableDepth   (ReadTableDepth),
+    .AwFifoDepth      (AwFifoDepth),
+    .ReturnBufferDepth(ReturnBufferDepth),
+    .WriteBufferDepth (WriteBufferDepth)
   ) u_host (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -411,7 +425,9 @@ module sf_top
       .join_refresh_issue_o(join_refresh_issue[g])
     );
 
-    sf_issue u_issue (
+    sf_issue #(
+      .ReplayEntries(ReplayEntries)
+    ) u_issue (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .phy_cfg_i           (phy_cfg),
@@ -470,7 +486,9 @@ module sf_top
       .idle_o              (issue_idle[g])
     );
 
-    sf_align u_align (
+    sf_align #(
+      .RecordDepth(AlignRecordDepth)
+    ) u_align (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .phy_cfg_i          (phy_cfg),
@@ -561,7 +579,9 @@ module sf_top
   );
 
   // RAS
-  sf_ras u_ras (
+  sf_ras #(
+    .LogDepth(ErrorLogEntries)
+  ) u_ras (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .ras_cfg_i          (ras_cfg),
