@@ -12,8 +12,8 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_][\w$]*
 RESET_CYCLES = 8
 CHECK_CYCLES = 32
 
-# Flops and memories come up as X in the cell models, and inputs are held at zero. After reset
-# every output not named with --data must be 0 or 1 on every checked cycle.
+# Flops and RAM words come up as X in the cell and macro models, and inputs are held at zero.
+# After reset every output not named with --data must be 0 or 1 on every checked cycle.
 BENCH = """`timescale 1ns / 1ps
 module gate_reset_tb;
   reg clk_i;
@@ -108,6 +108,7 @@ def main():
     (build / "gate_reset_tb.v").write_text(bench)
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     models = sorted(str(path) for path in cells.glob("*RVT*.v")) + [str(cells / "empty.v")]
+    models += sorted(str(path) for path in (Path(__file__).parent / "models").glob("*.v"))
     simulation = build / "gate_reset.vvp"
     subprocess.run(
         ["iverilog", "-o", str(simulation), "-s", "gate_reset_tb", str(build / "gate_reset_tb.v"),

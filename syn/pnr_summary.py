@@ -1,94 +1,128 @@
 #!/usr/bin/env python3
-"""Layout figures of a make pnr run: pnr_summary.py <build-dir> <unit>..."""
+"""Layout figures of a make pnr run: pnr_summary.py <build-dir> <unit>... [--gate <unit>...]"""
 
+import argparse
 import json
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-ENDPOINT_LINE = re.compile(r"^(\S+)(?: \(\S+\))?\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)")
+
+# Lines of a report_checks -format end report
+ENDPOINT = re.compile(r"^(\S+)(?: \(\S+\))?\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)(?: \((VIOLATED|MET)\))?$")
+HEADER = re.compile(r"^(Endpoint\s+.*|[A-Za-z ]+|-+|No paths found\.|Scene: \S+|Corner: \S+)$")
+VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+GATE = re.compile(r"^gate reset: (\d+) unknown control outputs$", re.MULTILINE)
+
+
+class ReportError(Exception):
+    pass
 
 
 def need(path):
     if not path.is_file() or path.stat().st_size == 0:
-        raise FileNotFoundError(f"{path} is missing")
+        raise ReportError(f"{path} is missing or empty")
     return path.read_text()
 
 
 def failing(path):
-    """Worst slack and total negative slack over the failing endpoints of one report."""
+    """Slack of every failing endpoint in one report. Every line must parse."""
     negative = []
-    for line in need(path).splitlines():
-        match = ENDPOINT_LINE.match(line.strip())
-        if match and (float(match.group(4)) < 0 or "VIOLATED" in line):
-            negative.append(float(match.group(4)))
+    for number, line in enumerate(need(path).splitlines(), 1):
+        text = line.strip()
+        if not text:
+            continue
+        match = ENDPOINT.match(text)
+        if match:
+            slack = float(match.group(4))
+            if slack < 0 or match.group(5) == "VIOLATED":
+                negative.append(slack)
+        elif not HEADER.match(text):
+            raise ReportError(f"{path}:{number}: unparsed line: {text}")
     return min(negative, default=0.0), sum(negative), len(negative)
 
 
 def worst(path):
-    """Slack, start and end point of the worst path in a JSON report."""
-    text = need(path)
+    """Slack in ps, start and end point of the worst path in a JSON report."""
     try:
-        checks = json.loads(text).get("checks", [])
-    except json.JSONDecodeError:
-        checks = []
-    if not checks:
-        return None
-    check = min(checks, key=lambda check: float(check["slack"]))
-    return float(check["slack"]) * 1e12, check["startpoint"], check["endpoint"]
+        checks = json.loads(need(path))["checks"]
+        check = min(checks, key=lambda check: float(check["slack"]))
+        return float(check["slack"]) * 1e12, check["startpoint"], check["endpoint"]
+    except (json.JSONDecodeError, KeyError, TypeError, ValueError) as error:
+        raise ReportError(f"{path}: no worst path ({error})") from error
 
 
-def drc_count(path):
-    if not path.is_file():
-        return 0
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+def drc_count(log):
+    """Violations left by the detailed router, from the last iteration in its log."""
+    counts = VIOLATIONS.findall(need(log))
+    if not counts:
+        raise ReportError(f"{log}: no violation count")
+    return int(counts[-1])
 
 
-def unit_figures(base, unit):
+def gate_unknowns(path):
+    """Unknown control outputs after reset in the gate-level check."""
+    found = GATE.findall(need(path))
+    if len(found) != 1:
+        raise ReportError(f"{path}: no result line")
+    return int(found[0])
+
+
+def unit_figures(base, unit, gate):
     folder = base / unit
     logs = folder / "logs" / "asap7" / unit / "base"
     figures = {"unit": unit}
-    counts = dict(line.split() for line in need(folder / "signoff" / "counts.txt").splitlines())
-    figures["cells"] = int(counts["cells"])
-    figures["macros"] = int(counts["macros"])
-    figures["unrouted"] = int(counts["unrouted"])
+    counts = {}
+    for line in need(folder / "signoff" / "counts.txt").splitlines():
+        name, value = line.split()
+        counts[name] = int(value)
+    figures["cells"] = counts["cells"]
+    figures["macros"] = counts["macros"]
+    figures["unrouted"] = counts["unrouted"]
     report = json.loads(need(logs / "6_report.json"))
-    figures["area"] = report.get("finish__design__instance__area__stdcell", 0.0)
-    figures["util"] = 100 * report.get("finish__design__instance__utilization", 0.0)
-    figures["drc"] = drc_count(folder / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
-    seconds, memory = need(folder / "resources.txt").split()[0::2]
+    figures["area"] = float(report["finish__design__instance__area__stdcell"])
+    figures["util"] = 100 * float(report["finish__design__instance__utilization"])
+    figures["drc"] = drc_count(logs / "5_2_route.log")
+    seconds, _, memory, _ = need(folder / "resources.txt").split()
     figures["minutes"] = float(seconds) / 60
     figures["memory"] = int(memory) / 1e6
     for corner in CORNERS:
         for delay in ("max", "min"):
             name = folder / "signoff" / f"{corner}_{delay}"
             wns, tns, count = failing(Path(f"{name}.failing.rpt"))
+            need(Path(f"{name}.worst.rpt"))
             path = worst(Path(f"{name}.json"))
-            figures[f"{corner}_{delay}"] = (path[0] if path else wns, tns, count, path)
+            figures[f"{corner}_{delay}"] = (path[0], tns, count, path)
+    figures["gate"] = gate_unknowns(folder / "gate" / "gate_reset.log") if gate else None
     return figures
 
 
 def main():
-    base = Path(sys.argv[1])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build")
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--gate", nargs="*", default=[], help="units with a gate-level reset check")
+    args = parser.parse_args()
+    base = Path(args.build)
     rows = []
     status = 0
-    for unit in sys.argv[2:]:
+    for unit in args.units:
         try:
-            rows.append(unit_figures(base, unit))
-        except (FileNotFoundError, KeyError, ValueError) as error:
-            print(f"{unit}: {error}")
+            rows.append(unit_figures(base, unit, unit in args.gate))
+        except (ReportError, KeyError, ValueError) as error:
+            print(f"{unit}: FAIL, {error}")
             status = 1
 
     header = (
-        f"{'Unit':<11} {'Cells':>7} {'Area um2':>9} {'Util %':>6} {'Open':>4} {'DRC':>4} "
-        f"{'WC WNS':>8} {'WC TNS':>9} {'WC hold':>8} {'BC WNS':>8} {'BC TNS':>9} {'BC hold':>8} "
-        f"{'Min':>5} {'GB':>5}"
+        f"{'Unit':<11} {'Cells':>7} {'Macros':>6} {'Area um2':>9} {'Util %':>6} {'Open':>4} "
+        f"{'DRC':>4} {'WC WNS':>8} {'WC TNS':>9} {'WC hold':>8} {'BC WNS':>8} {'BC TNS':>9} "
+        f"{'BC hold':>8} {'Min':>5} {'GB':>5}"
     )
     print(header)
     for row in rows:
-        line = f"{row['unit']:<11} {row['cells']:>7} {row['area']:>9.1f} {row['util']:>6.1f} "
-        line += f"{row['unrouted']:>4} {row['drc']:>4} "
+        line = f"{row['unit']:<11} {row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} "
+        line += f"{row['util']:>6.1f} {row['unrouted']:>4} {row['drc']:>4} "
         for corner in CORNERS:
             setup = row[f"{corner}_max"]
             hold = row[f"{corner}_min"]
@@ -102,11 +136,15 @@ def main():
         for corner in CORNERS:
             for delay, check in (("max", "setup"), ("min", "hold")):
                 slack, tns, count, path = row[f"{corner}_{delay}"]
-                if path:
-                    print(f"{row['unit']} {corner} {check}: {path[0]:.1f} ps from {path[1]} to {path[2]}")
-                if count:
+                print(f"{row['unit']} {corner} {check}: {path[0]:.1f} ps from {path[1]} to {path[2]}")
+                if count or slack < 0:
                     clean = False
                     print(f"{row['unit']} {corner} {check}: {count} failing endpoints")
+        if row["gate"] is None:
+            print(f"{row['unit']} gate-level reset: not run")
+        else:
+            print(f"{row['unit']} gate-level reset: {row['gate']} unknown control outputs")
+            clean = clean and row["gate"] == 0
         print(f"{row['unit']}: {'pass' if clean else 'FAIL'}")
         if not clean:
             status = 1

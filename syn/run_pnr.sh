@@ -10,12 +10,33 @@ cores="${NUM_CORES:-$(nproc)}"
 mkdir -p "$out"
 out="$(cd "$out" && pwd)"
 
-# Units routed at full size; the larger ones have no reduced-size variant yet
+# Layout sizes, the one place that sets them. A unit without parameters runs at full size. The
+# larger units are laid out with their queue, buffer and replay depths reduced, and sf_ecc by
+# the decoder of one channel, because its size is in the data path and not in a depth.
+declare -A sizes=(
+  [sf_csr]=""
+  [sf_rebuild]=""
+  [sf_refresh]=""
+  [sf_ecc_dec]="Channel 0"
+  [sf_issue]="ReplayEntries 16"
+  [sf_align]="RecordDepth 16"
+  [sf_host]="ReadTableDepth 8 AwFifoDepth 8 ReturnBufferDepth 64 WriteBufferDepth 64"
+  [sf_ras]="LogDepth 8"
+  [sf_raim]=""
+)
+all_units="sf_csr sf_ecc_dec sf_refresh sf_rebuild sf_issue sf_align sf_raim sf_ras sf_host"
+
 if [ "$#" -gt 0 ]; then
   units=("$@")
 else
-  read -r -a units <<< "${PNR_UNIT:-sf_rebuild sf_csr sf_refresh}"
+  read -r -a units <<< "${PNR_UNIT:-$all_units}"
 fi
+for unit in "${units[@]}"; do
+  [ -n "${sizes[$unit]+set}" ] || { echo "no layout size for $unit"; exit 1; }
+done
+
+# PNR_TARGET stops the flow at an earlier step (synth gives the cell count in a few minutes)
+target="${PNR_TARGET:-}"
 
 # Flattened file list of sf_top.f without the top itself, for the flow's slang front end
 expand() {
@@ -59,6 +80,9 @@ export GDS_ALLOW_EMPTY      = fake.*
 export CORE_UTILIZATION     = 45
 export PLACE_DENSITY        = 0.60
 CFG
+  if [ -n "${sizes[$unit]}" ]; then
+    echo "export VERILOG_TOP_PARAMS   = ${sizes[$unit]}" >> "$dir/config.new"
+  fi
 
   # Keep an unchanged config, so a rerun resumes where the flow stopped
   if cmp -s "$dir/config.new" "$dir/config.mk"; then
@@ -71,8 +95,9 @@ CFG
     cd "$dir"
     /usr/bin/time -f "%e s %M kB" -o "$dir/resources.txt" \
       make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$dir/config.mk" WORK_HOME="$dir" \
-      NUM_CORES="$cores" TMPDIR=/tmp > "$dir/flow.log" 2>&1
+      NUM_CORES="$cores" TMPDIR=/tmp $target > "$dir/flow.log" 2>&1
   ) || { echo "layout of $unit failed (see $dir/flow.log)"; return 1; }
+  [ -z "$target" ] || return 0
 
   # Sign-off figures per corner on the routed database with extracted parasitics
   mkdir -p "$dir/signoff"
@@ -130,16 +155,25 @@ TCL
   ) || { echo "sign-off timing of $unit failed (see $dir/signoff.log)"; return 1; }
 }
 
-# Reset from X on the routed netlist, for units without macros (the fake RAMs have no model)
-gate_units="${PNR_GATE-sf_rebuild}"
+# Reset from X on the routed netlist, with the fake RAMs as their simulation models. Outputs
+# that carry a RAM word are data, so they may stay unknown until the word is written.
+declare -A ram_outputs=(
+  [sf_csr]="init_rd_data_o"
+)
+gate_units="${PNR_GATE-$all_units}"
 status=0
 for unit in "${units[@]}"; do
-  run_unit "$unit" || status=1
+  run_unit "$unit" || { status=1; continue; }
+  [ -z "$target" ] || continue
   if [[ " $gate_units " == *" $unit "* ]]; then
+    # shellcheck disable=SC2086
     python3 "$root/syn/gate_reset.py" "$out/$unit/results/asap7/$unit/base/6_final.v" "$unit" \
-      "$out/$unit/gate" > "$out/$unit/gate.log" 2>&1 \
+      "$out/$unit/gate" --data ${ram_outputs[$unit]:-} > "$out/$unit/gate.log" 2>&1 \
       || { echo "gate-level reset check of $unit failed (see $out/$unit/gate.log)"; status=1; }
   fi
 done
-python3 "$root/syn/pnr_summary.py" "$out" "${units[@]}" | tee "$out/summary.txt" || status=1
+[ -z "$target" ] || exit "$status"
+# shellcheck disable=SC2086
+python3 "$root/syn/pnr_summary.py" "$out" "${units[@]}" --gate $gate_units | tee "$out/summary.txt" \
+  || status=1
 exit "$status"
