@@ -95,7 +95,7 @@ def main():
         check_cycles=CHECK_CYCLES,
         checks="\n".join(
             f"      if (^{name} === 1'bx) begin\n"
-            f'        $display("cycle %0d: {name} = %b", cycle, {name});\n'
+            f'        $display("cycle %0d: {name} unknown", cycle);\n'
             f"        errors = errors + 1;\n"
             f"      end"
             for name, _ in outputs

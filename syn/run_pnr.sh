@@ -155,10 +155,11 @@ TCL
   ) || { echo "sign-off timing of $unit failed (see $dir/signoff.log)"; return 1; }
 }
 
-# Reset from X on the routed netlist, with the fake RAMs as their simulation models. Outputs
-# that carry a RAM word are data, so they may stay unknown until the word is written.
-declare -A ram_outputs=(
+# Reset from X on the routed netlist, with the fake RAMs as their simulation models. Data
+# outputs, a RAM word or the payload beside a valid, may stay unknown until they are written.
+declare -A data_outputs=(
   [sf_csr]="init_rd_data_o"
+  [sf_issue]="rd_retire_o wr_retire_o col_requeue_o player_retire_pos_o phy_wrdata_o"
 )
 gate_units="${PNR_GATE-$all_units}"
 status=0
@@ -168,7 +169,7 @@ for unit in "${units[@]}"; do
   if [[ " $gate_units " == *" $unit "* ]]; then
     # shellcheck disable=SC2086
     python3 "$root/syn/gate_reset.py" "$out/$unit/results/asap7/$unit/base/6_final.v" "$unit" \
-      "$out/$unit/gate" --data ${ram_outputs[$unit]:-} > "$out/$unit/gate.log" 2>&1 \
+      "$out/$unit/gate" --data ${data_outputs[$unit]:-} > "$out/$unit/gate.log" 2>&1 \
       || { echo "gate-level reset check of $unit failed (see $out/$unit/gate.log)"; status=1; }
   fi
 done
