@@ -11,7 +11,10 @@ CORNERS = ("WC", "BC")
 
 # Lines of a report_checks -format end report
 ENDPOINT = re.compile(r"^(\S+)(?: \(\S+\))?\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)(?: \((VIOLATED|MET)\))?$")
-HEADER = re.compile(r"^(Endpoint\s+.*|[A-Za-z ]+|-+|No paths found\.|Scene: \S+|Corner: \S+)$")
+HEADER = re.compile(
+    r"^(Endpoint\s+Delay\s+Delay\s+Slack|Required\s+Actual|-+|No paths found\."
+    r"|(min|max)_delay/(hold|setup) group \S+)$"
+)
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 GATE = re.compile(r"^gate reset: (\d+) unknown control outputs$", re.MULTILINE)
 

@@ -57,6 +57,8 @@ run_unit() {
   mkdir -p "$dir"
   expand "$root/rtl/sf_top.f" > "$dir/files.txt"
   cp -p "$root/syn/sf_top.sdc" "$dir/constraint.sdc"
+  # The flow repairs hold on global-route parasitics, and the detailed routes of sf_csr moved its
+  # RAM data inputs by up to 14 ps at the fast corner. Hold is therefore repaired to +20 ps.
   cat > "$dir/config.new" <<CFG
 export DESIGN_NAME          = $unit
 export DESIGN_NICKNAME      = $unit
@@ -79,6 +81,7 @@ export MACRO_PLACE_HALO     = 2 2
 export GDS_ALLOW_EMPTY      = fake.*
 export CORE_UTILIZATION     = 45
 export PLACE_DENSITY        = 0.60
+export HOLD_SLACK_MARGIN    = 20
 CFG
   if [ -n "${sizes[$unit]}" ]; then
     echo "export VERILOG_TOP_PARAMS   = ${sizes[$unit]}" >> "$dir/config.new"
