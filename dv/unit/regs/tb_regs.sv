@@ -791,24 +791,27 @@ module tb_regs;
     event_valid <= '0;
   endtask
 
-  // Bucket 13 of group 0 (rank 1, channel 2, device 3) holds one count at THRESHOLD 3 when LEAK
-  // goes from zero to 64, so it leaks 64 + 13 cycles after the value takes effect. The second
-  // charge meets that leak or comes one cycle later, and only a skipped leak lets the third
-  // take a mark.
-  task automatic leak_trial(input bit meets);
-    localparam int unsigned Leak = 64;
+  // Bucket 13 of group 0 (rank 1, channel 2, device 3) sits at THRESHOLD 3 while LEAK goes from
+  // zero to leak. Its leak of the given sweep falls leak + 13 cycles after the value takes effect,
+  // plus one sweep period per sweep before it, and it holds one count when that leak comes. The
+  // next charge meets the leak or comes one cycle later, and only a skipped leak lets the charge
+  // after it take a mark.
+  task automatic leak_trial(input int unsigned leak, input int unsigned sweep, input bit meets);
     localparam int unsigned Bucket = 13;
     longint unsigned leak_cycle;
+    int unsigned period;
     string what;
-    what = meets ? "charge in the leak cycle" : "charge one cycle after the leak";
+    period = leak * ((41 + leak - 1) / leak);
+    what = $sformatf("LEAK %0d, sweep %0d: charge %s", leak, sweep,
+                     meets ? "in the leak cycle" : "one cycle after the leak");
     wr(16'h0600, 32'h0001_0003);
     repeat (200) @(posedge clk);
     wr(16'h0600, 32'h0000_0003);
     repeat (48) @(posedge clk);
-    ce_burst(0, 2'd1, 2, 4'd3, 1);
-    wr(16'h0600, (32'(Leak) << 16) | 32'h3);
+    ce_burst(0, 2'd1, 2, 4'd3, 1 + sweep);
+    wr(16'h0600, (32'(leak) << 16) | 32'h3);
     @(negedge clk);
-    leak_cycle = pready_cycle - 1 + Leak + Bucket;
+    leak_cycle = pready_cycle - 1 + leak + Bucket + sweep * period;
     event_at(leak_cycle - (meets ? 1 : 0), 0, ce_event(2'd1, 2, 4'd3));
     ce_burst(0, 2'd1, 2, 4'd3, 1);
     expect_read(16'h1100 + 4 * 7, meets ? 32'h0000_0013 : 32'h0, what);
@@ -877,8 +880,12 @@ module tb_regs;
     expect_read(16'h1100 + 4 * 15, 32'h0000_0019, "mark after the leak");
 
     // Leak and charge of one bucket in one cycle
-    leak_trial(1'b0);
-    leak_trial(1'b1);
+    leak_trial(64, 0, 1'b0);
+    leak_trial(64, 0, 1'b1);
+    leak_trial(20, 1, 1'b0);
+    leak_trial(20, 1, 1'b1);
+    leak_trial(1, 1, 1'b0);
+    leak_trial(1, 1, 1'b1);
 
     wr(16'h0600, 32'h1000_0010);
     wr(16'h0604, 32'h1000_0040);
