@@ -496,16 +496,214 @@ class test_single_device_all extends sf_ras_test_base;
   endtask
 endclass
 
+// A device bucket charged in nearly every cycle at RAS_DEV.LEAK 1. The sweep visits the bucket
+// once every 40 cycles at a phase the testbench cannot see, so the stream is modelled at all 40
+// phases, and it is long enough that a charge meets a visit at every one of them.
+class test_leak_meets_stream extends sf_ras_test_base;
+  localparam int Sweep     = 40;
+  localparam int Threshold = 600;
+  localparam int Lines     = 1024;
+  localparam int Passes    = 3;
+
+  // Lines decoded before a mark reaches the decoders still charge. The specification does not
+  // bound that lag, so the testbench allows the stripes of this many cycles after the mark.
+  localparam int MarkLag   = 16;
+
+  longint arrival[2][5][$];
+  longint stripe[2][$];
+  bit     recording;
+
+  function new();
+    super.new("test_leak_meets_stream");
+    watchdog = 200000;
+  endfunction
+
+  function void configure();
+    env.fw.dev_threshold = Threshold;
+    env.fw.dev_leak      = 1;
+    env.fw.auto_mark     = 1;
+  endfunction
+
+  // Read bursts of every channel, one line of the group each
+  task record();
+    recording = 1;
+    fork
+      while (recording) begin
+        @(posedge env.sys.clk);
+        for (int g = 0; g < 2; g++)
+          for (int c = 0; c < 5; c++) if (env.phy_vif[c].rddata_valid[g]) arrival[g][c].push_back(env.now());
+      end
+    join_none
+  endtask
+
+  // A stripe leaves alignment when its last channel has delivered, and its decode event follows
+  // at a fixed latency, which the sweep phase absorbs
+  function void stripes();
+    int count;
+    for (int g = 0; g < 2; g++) begin
+      stripe[g].delete();
+      count = arrival[g][0].size();
+      for (int c = 1; c < 5; c++)
+        if (arrival[g][c].size() != count)
+          sf_tb_report::error($sformatf("group %0d: channel %0d delivered %0d bursts, channel 0 %0d", g, c,
+                                        arrival[g][c].size(), count));
+      for (int k = 0; k < count; k++) begin
+        longint last;
+        last = arrival[g][0][k];
+        for (int c = 1; c < 5; c++) if (arrival[g][c].size() > k && arrival[g][c][k] > last) last = arrival[g][c][k];
+        stripe[g].push_back(last);
+      end
+    end
+  endfunction
+
+  // Bucket of one group from the interface rules: one up per charge, one down at each sweep visit
+  // unless the count is zero or a charge meets the visit. Gives the number of the charge that
+  // reaches the threshold (0 when none does) and the visits met by a charge before it.
+  function void model(int g, int phase, output int mark_at, output int met);
+    int count;
+    int next;
+    count   = 0;
+    next    = 0;
+    mark_at = 0;
+    met     = 0;
+    if (stripe[g].size() == 0) return;
+    for (longint t = stripe[g][0]; t <= stripe[g][$]; t++) begin
+      bit charge;
+      bit visit;
+      charge = next < stripe[g].size() && stripe[g][next] == t;
+      visit  = int'(t % Sweep) == phase;
+      if (charge) begin
+        next++;
+        count++;
+        if (visit) met++;
+        if (count == Threshold) begin
+          mark_at = next;
+          return;
+        end
+      end else if (visit && count > 0) count--;
+    end
+  endfunction
+
+  // Stripes that left alignment up to a cycle
+  function int stripes_until(int g, longint t);
+    int count;
+    count = 0;
+    foreach (stripe[g][k]) if (stripe[g][k] <= t) count++;
+    return count;
+  endfunction
+
+  task body();
+    int        chan;
+    int        dev;
+    bit [7:0]  pattern;
+    int        start_count[2];
+    int        end_count[2];
+    int        mark_first[2];
+    int        mark_last[2];
+    int        met_fewest[2];
+    bit        every_phase[2];
+    bit [31:0] mark[2];
+    bit [31:0] status;
+    sf_axi_txn reads[$];
+    longint    span[2];
+    int        bad;
+
+    env.fw.boot();
+    pool.delete();
+    for (int i = 0; i < Lines; i++) pool.push_back(40'(i));
+    prefill();
+    env.fw.wait_idle();
+
+    // A fixed XOR pattern corrects every codeword, so every line read charges the bucket
+    chan    = int'($urandom % 5);
+    dev     = int'($urandom % 10);
+    pattern = random_pattern();
+    env.device_fault(-1, chan, dev, 1, pattern);
+    sf_tb_report::info($sformatf("channel %0d device %0d fails (XOR pattern %02h), RAS_DEV.LEAK 1, THRESHOLD %0d", chan,
+                                 dev, pattern, Threshold));
+    clear_log_and_irq();
+    for (int g = 0; g < 2; g++) read_dev_ce(g, chan, dev, start_count[g]);
+
+    // Sequential lines alternate groups and walk the bank groups of one row, so each group
+    // decodes a line in nearly every cycle
+    depth = 120;
+    record();
+    for (int pass = 0; pass < Passes; pass++) begin
+      foreach (pool[i]) begin
+        while (env.agent[i % 4].pending() > depth) env.wait_cycles(1);
+        reads.push_back(env.read_line(i % 4, pool[i], 8'(i % 4)));
+      end
+    end
+    env.drain();
+    env.fw.wait_idle();
+    recording = 0;
+    env.wait_cycles(2);
+    bad = 0;
+    foreach (reads[i]) if (reads[i].resp != 2'b00) bad++;
+    if (bad != 0) sf_tb_report::error($sformatf("%0d of %0d reads not OKAY", bad, reads.size()));
+
+    stripes();
+    for (int g = 0; g < 2; g++) begin
+      mark_first[g]  = 0;
+      mark_last[g]   = 0;
+      met_fewest[g]  = -1;
+      every_phase[g] = 1;
+      for (int phase = 0; phase < Sweep; phase++) begin
+        int mark_at;
+        int met;
+        model(g, phase, mark_at, met);
+        if (mark_at == 0) every_phase[g] = 0;
+        else begin
+          if (mark_first[g] == 0 || mark_at < mark_first[g]) mark_first[g] = mark_at;
+          if (mark_at > mark_last[g]) mark_last[g] = mark_at;
+        end
+        if (met_fewest[g] < 0 || met < met_fewest[g]) met_fewest[g] = met;
+      end
+      span[g] = stripe[g].size() > 0 ? stripe[g][$] - stripe[g][0] + 1 : 0;
+      read_dev_ce(g, chan, dev, end_count[g]);
+      read_mark(g, chan, mark[g]);
+      $display("group %0d: %0d lines in %0d cycles, the threshold reached at charge %0d to %0d over the 40 sweep phases, at least %0d visits met by a charge before it, DEV_CE up by %0d, MARK %04h",
+               g, stripe[g].size(), span[g], mark_first[g], mark_last[g], met_fewest[g], end_count[g] - start_count[g],
+               mark[g]);
+
+      if (met_fewest[g] < 1)
+        sf_tb_report::error($sformatf("group %0d: the stream left a sweep phase with no visit met by a charge", g));
+      if (!every_phase[g]) begin
+        sf_tb_report::error($sformatf("group %0d: the stream does not reach the threshold at every sweep phase", g));
+        continue;
+      end
+
+      // The mark comes with the charge that reaches the threshold, and later lines charge nothing
+      if (!mark[g][4] || mark[g][3:0] != 4'(dev))
+        sf_tb_report::error($sformatf("group %0d: MARK of channel %0d reads %04h, mark 0 on device %0d expected", g, chan,
+                                      mark[g], dev));
+      if (mark[g][12]) sf_tb_report::error($sformatf("group %0d: second mark taken (MARK %04h)", g, mark[g]));
+      if (end_count[g] - start_count[g] < mark_first[g])
+        sf_tb_report::error($sformatf("group %0d: DEV_CE up by %0d, the bucket cannot reach %0d before charge %0d", g,
+                                      end_count[g] - start_count[g], Threshold, mark_first[g]));
+      if (end_count[g] - start_count[g] > stripes_until(g, stripe[g][mark_last[g] - 1] + MarkLag))
+        sf_tb_report::error($sformatf("group %0d: DEV_CE up by %0d, the mark is due by charge %0d and only %0d lines follow within %0d cycles",
+                                      g, end_count[g] - start_count[g], mark_last[g],
+                                      stripes_until(g, stripe[g][mark_last[g] - 1] + MarkLag) - mark_last[g], MarkLag));
+      if (mark[g][4]) env.ras.set_mark(g, 0, chan, dev);
+    end
+    env.fw.read(SF_REG_IRQ_STATUS, status);
+    if (!status[SF_REG_IRQ_STATUS_MARK_LSB]) sf_tb_report::error($sformatf("IRQ_STATUS %03h, MARK expected", status));
+  endtask
+endclass
+
 function automatic sf_test_base sf_test_create_ras(string name);
   test_second_mark       second_mark;
   test_third_device      third_device;
   test_dead_plus_device  dead_plus_device;
   test_single_device_all single_device_all;
+  test_leak_meets_stream leak_stream;
   case (name)
     "test_second_mark":       begin second_mark = new(); return second_mark; end
     "test_third_device":      begin third_device = new(); return third_device; end
     "test_dead_plus_device":  begin dead_plus_device = new(); return dead_plus_device; end
     "test_single_device_all": begin single_device_all = new(); return single_device_all; end
+    "test_leak_meets_stream": begin leak_stream = new(); return leak_stream; end
     default: return null;
   endcase
 endfunction
