@@ -133,6 +133,13 @@ test_rebuild_full            the smallest population (one rank, two bank groups,
                              zero, and every line on every DIMM holds the XOR of its data bursts as
                              its parity burst and its host data or the zero fill. Runs in
                              ``make test-long``.
+test_rebuild_smallest        the flow and checks of test_rebuild_full at the smallest population the
+                             ``POP`` fields hold, which is below the specification's ranges and
+                             smaller than any supported device: one rank, two bank groups, one bank
+                             and ``ROW_BITS`` 0, so one row of 256 lines per group. Then patrol runs
+                             at INTERVAL 1 until both groups have passed their last line and gone on
+                             from the first, with no UE line and no suspect channel, and every line
+                             is checked again on every DIMM. The walk crosses no row boundary.
 test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data bus) under saturated
                              host traffic (random reads of 64 lines in one row of every bank, 160
                              requests queued per port), whose data-bus use alone is printed first.
@@ -477,6 +484,16 @@ test_leak_meets_charge       ``RAS_DEV.LEAK`` 1 (one leak per 40-cycle sweep) an
                              many sweeps. A bucket charged at least 200 times more than the sweep
                              can leak must take its mark, no mark comes before 199 charges, and a
                              marked device charges nothing afterwards.
+test_leak_meets_stream       ``RAS_DEV.LEAK`` 1 and THRESHOLD 600, one device failing with a fixed
+                             XOR pattern, and three passes of sequential reads over 512 lines per
+                             group, so each group decodes a line in nearly every cycle. The
+                             testbench takes each line's decode cycle from the read bursts at the
+                             PHY and runs the bucket rules of the specification at each of the 40
+                             sweep phases, since the phase is not visible. The stream must put a
+                             charge on a visit at every phase. The device takes mark 0 and no second
+                             mark, and DEV_CE rises by at least the earliest charge at which a phase
+                             reaches the threshold and by no more than the latest such charge plus
+                             the lines decoded in the 16 cycles after it.
 test_log_third_lost          both groups read lines of a failed device at full rate with
                              ``AUTO_MARK`` and THRESHOLD 3, so a mark's entry meets two decode
                              entries in one cycle. Held entries plus the OVERFLOW increase equal the

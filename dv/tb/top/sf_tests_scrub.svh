@@ -1030,6 +1030,83 @@ class test_patrol_alert extends sf_scrub_test_base;
   endtask
 endclass
 
+// test_rebuild_full at the smallest population the POP fields hold, so the whole walk and the
+// patrol pass fit in the suite. Patrol then runs on past the last line, so both groups wrap.
+class test_rebuild_smallest extends test_rebuild_full;
+  localparam int SmallestRowBits = 0;
+  localparam int SmallestBgLog2  = 1;
+
+  function new();
+    super.new();
+    name          = "test_rebuild_smallest";
+    full_row_bits = SmallestRowBits;
+    walk_limit    = 64'd2_000_000;
+    patrol_limit  = 64'd1_000_000;
+    watchdog      = 4000000;
+  endfunction
+
+  // +FULL_BG_LOG2 tries other bank-group counts
+  function void configure();
+    int bg_log2;
+    super.configure();
+    bg_log2 = SmallestBgLog2;
+    void'($value$plusargs("FULL_BG_LOG2=%d", bg_log2));
+    env.dcfg.bg_log2 = bg_log2;
+    env.map.set_layout(env.dcfg.pop(), 0);
+  endfunction
+
+  task body();
+    super.body();
+    patrol_wrap();
+  endtask
+
+  task read_counter(int unsigned addr, output longint count);
+    bit [31:0] value;
+    env.fw.read(addr, value);
+    count = longint'(value);
+  endtask
+
+  // Patrol at INTERVAL 1 until each group has gone once round and a little further. Every line
+  // holds a valid stripe, so no visit is UE or finds a suspect channel.
+  task patrol_wrap();
+    longint steps_before;
+    longint steps;
+    longint line_ue[2];
+    longint chan_ue[5][2];
+    longint start;
+    longint needed;
+    needed = 2 * group_lines() + 256;
+    read_counter(SF_REG_PATROL_STEPS, steps_before);
+    read_counter(SF_REG_LINE_UE, line_ue[0]);
+    for (int c = 0; c < 5; c++) read_counter(SF_REG_CHAN_UE0 + 4 * c, chan_ue[c][0]);
+    env.fw.patrol = 1;
+    env.fw.set_ras_ctrl();
+    start = env.now();
+    do begin
+      env.wait_cycles(1024);
+      read_counter(SF_REG_PATROL_STEPS, steps);
+    end while (steps - steps_before < needed && env.now() - start < patrol_limit);
+    env.fw.patrol = 0;
+    env.fw.set_ras_ctrl();
+    env.fw.wait_idle();
+    read_counter(SF_REG_PATROL_STEPS, steps);
+    read_counter(SF_REG_LINE_UE, line_ue[1]);
+    for (int c = 0; c < 5; c++) read_counter(SF_REG_CHAN_UE0 + 4 * c, chan_ue[c][1]);
+    $display("patrol past the last line: %0d steps in %0d cycles for %0d lines, LINE_UE up by %0d", steps - steps_before,
+             env.now() - start, 2 * group_lines(), line_ue[1] - line_ue[0]);
+    if (steps - steps_before < needed)
+      sf_tb_report::error($sformatf("patrol made %0d steps in %0d cycles, %0d needed to wrap", steps - steps_before,
+                                    patrol_limit, needed));
+    if (line_ue[1] != line_ue[0])
+      sf_tb_report::error($sformatf("patrol after the pass read %0d UE lines", line_ue[1] - line_ue[0]));
+    for (int c = 0; c < 5; c++)
+      if (chan_ue[c][1] != chan_ue[c][0])
+        sf_tb_report::error($sformatf("patrol after the pass found channel %0d suspect on %0d lines", c,
+                                      chan_ue[c][1] - chan_ue[c][0]));
+    check_every_line();
+  endtask
+endclass
+
 function automatic sf_test_base sf_test_create_scrub(string name);
   test_patrol_device       patrol_device;
   test_scrub_source        scrub_source;
@@ -1037,6 +1114,7 @@ function automatic sf_test_base sf_test_create_scrub(string name);
   test_demand_cap          demand_cap;
   test_third_device_patrol third_patrol;
   test_patrol_alert        patrol_alert;
+  test_rebuild_smallest    smallest;
   case (name)
     "test_patrol_device":       begin patrol_device = new(); return patrol_device; end
     "test_scrub_source":        begin scrub_source = new(); return scrub_source; end
@@ -1044,6 +1122,7 @@ function automatic sf_test_base sf_test_create_scrub(string name);
     "test_demand_cap":          begin demand_cap = new(); return demand_cap; end
     "test_third_device_patrol": begin third_patrol = new(); return third_patrol; end
     "test_patrol_alert":        begin patrol_alert = new(); return patrol_alert; end
+    "test_rebuild_smallest":    begin smallest = new(); return smallest; end
     default: return null;
   endcase
 endfunction
