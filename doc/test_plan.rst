@@ -135,11 +135,12 @@ test_rebuild_full            the smallest population (one rank, two bank groups,
                              ``make test-long``.
 test_rebuild_smallest        the flow and checks of test_rebuild_full at the smallest population the
                              ``POP`` fields hold, which is below the specification's ranges and
-                             smaller than any supported device: one rank, two bank groups, one bank
-                             and ``ROW_BITS`` 0, so one row of 256 lines per group. Then patrol runs
-                             at INTERVAL 1 until both groups have passed their last line and gone on
-                             from the first, with no UE line and no suspect channel, and every line
-                             is checked again on every DIMM. The walk crosses no row boundary.
+                             smaller than any supported device: every ``POP`` field at zero, so one
+                             rank, one bank group, one bank and one row of 128 lines per group. Then
+                             patrol runs at INTERVAL 1 until both groups have passed their last line
+                             and gone on from the first, with no UE line and no suspect channel, and
+                             every line is checked again on every DIMM. The walk crosses no row or
+                             bank boundary.
 test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data bus) under saturated
                              host traffic (random reads of 64 lines in one row of every bank, 160
                              requests queued per port), whose data-bus use alone is printed first.
@@ -493,7 +494,7 @@ test_leak_meets_stream       ``RAS_DEV.LEAK`` 1 and THRESHOLD 600, one device fa
                              charge on a visit at every phase. The device takes mark 0 and no second
                              mark, and DEV_CE rises by at least the earliest charge at which a phase
                              reaches the threshold and by no more than the latest such charge plus
-                             the lines decoded in the 16 cycles after it.
+                             the lines decoded in the six cycles after it.
 test_log_third_lost          both groups read lines of a failed device at full rate with
                              ``AUTO_MARK`` and THRESHOLD 3, so a mark's entry meets two decode
                              entries in one cycle. Held entries plus the OVERFLOW increase equal the

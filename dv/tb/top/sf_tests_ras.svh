@@ -505,9 +505,9 @@ class test_leak_meets_stream extends sf_ras_test_base;
   localparam int Lines     = 1024;
   localparam int Passes    = 3;
 
-  // Lines decoded before a mark reaches the decoders still charge. The specification does not
-  // bound that lag, so the testbench allows the stripes of this many cycles after the mark.
-  localparam int MarkLag   = 16;
+  // Lines already in the five decode stages when a mark is taken still charge. The interface
+  // specification does not bound that lag, so we allow the stripes of six cycles after it.
+  localparam int MarkLag   = 6;
 
   longint arrival[2][5][$];
   longint stripe[2][$];

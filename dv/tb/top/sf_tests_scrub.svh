@@ -1034,7 +1034,7 @@ endclass
 // patrol pass fit in the suite. Patrol then runs on past the last line, so both groups wrap.
 class test_rebuild_smallest extends test_rebuild_full;
   localparam int SmallestRowBits = 0;
-  localparam int SmallestBgLog2  = 1;
+  localparam int SmallestBgLog2  = 0;
 
   function new();
     super.new();
