@@ -485,16 +485,17 @@ test_leak_meets_charge       ``RAS_DEV.LEAK`` 1 (one leak per 40-cycle sweep) an
                              many sweeps. A bucket charged at least 200 times more than the sweep
                              can leak must take its mark, no mark comes before 199 charges, and a
                              marked device charges nothing afterwards.
-test_leak_meets_stream       ``RAS_DEV.LEAK`` 1 and THRESHOLD 600, one device failing with a fixed
-                             XOR pattern, and three passes of sequential reads over 512 lines per
-                             group, so each group decodes a line in nearly every cycle. The
-                             testbench takes each line's decode cycle from the read bursts at the
-                             PHY and runs the bucket rules of the specification at each of the 40
-                             sweep phases, since the phase is not visible. The stream must put a
-                             charge on a visit at every phase. The device takes mark 0 and no second
-                             mark, and DEV_CE rises by at least the earliest charge at which a phase
-                             reaches the threshold and by no more than the latest such charge plus
-                             the lines decoded in the six cycles after it.
+test_leak_meets_stream       one device failing with a fixed XOR pattern, THRESHOLD 600, and three
+                             passes of sequential reads over 512 lines per group, so each group
+                             decodes a line in nearly every cycle. This runs at ``RAS_DEV.LEAK`` 1
+                             (one leak per 40-cycle sweep) and again at LEAK 80, with the marks
+                             cleared in between. The testbench takes each line's decode cycle from
+                             the read bursts at the PHY and runs the bucket rules of the
+                             specification at every leak phase, since the phase is not visible. The
+                             stream must put a charge on a leak at every phase. The device takes
+                             mark 0 and no second mark, and DEV_CE rises by at least the earliest
+                             charge at which a phase reaches the threshold and by no more than the
+                             latest such charge plus the lines decoded in the six cycles after it.
 test_log_third_lost          both groups read lines of a failed device at full rate with
                              ``AUTO_MARK`` and THRESHOLD 3, so a mark's entry meets two decode
                              entries in one cycle. Held entries plus the OVERFLOW increase equal the

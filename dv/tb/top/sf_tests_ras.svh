@@ -496,9 +496,9 @@ class test_single_device_all extends sf_ras_test_base;
   endtask
 endclass
 
-// A device bucket charged in nearly every cycle at RAS_DEV.LEAK 1. The sweep visits the bucket
-// once every 40 cycles at a phase the testbench cannot see, so the stream is modelled at all 40
-// phases, and it is long enough that a charge meets a visit at every one of them.
+// A device bucket charged in nearly every cycle, first at RAS_DEV.LEAK 1 and then at a period
+// above the sweep. The bucket's leak cycles have a phase the testbench cannot see, so the stream
+// is modelled at every phase, and it is long enough that a charge meets a leak at each of them.
 class test_leak_meets_stream extends sf_ras_test_base;
   localparam int Sweep     = 40;
   localparam int Threshold = 600;
@@ -509,6 +509,10 @@ class test_leak_meets_stream extends sf_ras_test_base;
   // specification does not bound that lag, so we allow the stripes of six cycles after it.
   localparam int MarkLag   = 6;
 
+  // A period that is a whole number of sweeps, so a leak in every LEAK cycles lands on a visit
+  int     periods[2] = '{1, 80};
+  int     chan;
+  int     dev;
   longint arrival[2][5][$];
   longint stripe[2][$];
   bit     recording;
@@ -520,12 +524,13 @@ class test_leak_meets_stream extends sf_ras_test_base;
 
   function void configure();
     env.fw.dev_threshold = Threshold;
-    env.fw.dev_leak      = 1;
+    env.fw.dev_leak      = periods[0];
     env.fw.auto_mark     = 1;
   endfunction
 
   // Read bursts of every channel, one line of the group each
   task record();
+    for (int g = 0; g < 2; g++) for (int c = 0; c < 5; c++) arrival[g][c].delete();
     recording = 1;
     fork
       while (recording) begin
@@ -537,7 +542,7 @@ class test_leak_meets_stream extends sf_ras_test_base;
   endtask
 
   // A stripe leaves alignment when its last channel has delivered, and its decode event follows
-  // at a fixed latency, which the sweep phase absorbs
+  // at a fixed latency, which the leak phase absorbs
   function void stripes();
     int count;
     for (int g = 0; g < 2; g++) begin
@@ -556,10 +561,11 @@ class test_leak_meets_stream extends sf_ras_test_base;
     end
   endfunction
 
-  // Bucket of one group from the interface rules: one up per charge, one down at each sweep visit
-  // unless the count is zero or a charge meets the visit. Gives the number of the charge that
-  // reaches the threshold (0 when none does) and the visits met by a charge before it.
-  function void model(int g, int phase, output int mark_at, output int met);
+  // Bucket of one group from the interface rules: one up per charge, one down in each leak cycle
+  // unless the count is zero or a charge meets the leak. A LEAK below the sweep leaks once per
+  // sweep. Gives the number of the charge that reaches the threshold (0 when none does) and the
+  // leaks met by a charge before it.
+  function void model(int g, int period, int phase, output int mark_at, output int met);
     int count;
     int next;
     count   = 0;
@@ -569,18 +575,18 @@ class test_leak_meets_stream extends sf_ras_test_base;
     if (stripe[g].size() == 0) return;
     for (longint t = stripe[g][0]; t <= stripe[g][$]; t++) begin
       bit charge;
-      bit visit;
+      bit leak;
       charge = next < stripe[g].size() && stripe[g][next] == t;
-      visit  = int'(t % Sweep) == phase;
+      leak   = int'(t % period) == phase;
       if (charge) begin
         next++;
         count++;
-        if (visit) met++;
+        if (leak) met++;
         if (count == Threshold) begin
           mark_at = next;
           return;
         end
-      end else if (visit && count > 0) count--;
+      end else if (leak && count > 0) count--;
     end
   endfunction
 
@@ -592,10 +598,11 @@ class test_leak_meets_stream extends sf_ras_test_base;
     return count;
   endfunction
 
-  task body();
-    int        chan;
-    int        dev;
-    bit [7:0]  pattern;
+  // Passes of sequential reads at one leak period with the bucket empty, and the mark they take.
+  // Sequential lines alternate groups and walk the bank groups of one row, so each group decodes
+  // a line in nearly every cycle.
+  task stream(int leak);
+    int        period;
     int        start_count[2];
     int        end_count[2];
     int        mark_first[2];
@@ -605,27 +612,14 @@ class test_leak_meets_stream extends sf_ras_test_base;
     bit [31:0] mark[2];
     bit [31:0] status;
     sf_axi_txn reads[$];
-    longint    span[2];
     int        bad;
+    int        allowed;
 
-    env.fw.boot();
-    pool.delete();
-    for (int i = 0; i < Lines; i++) pool.push_back(40'(i));
-    prefill();
-    env.fw.wait_idle();
-
-    // A fixed XOR pattern corrects every codeword, so every line read charges the bucket
-    chan    = int'($urandom % 5);
-    dev     = int'($urandom % 10);
-    pattern = random_pattern();
-    env.device_fault(-1, chan, dev, 1, pattern);
-    sf_tb_report::info($sformatf("channel %0d device %0d fails (XOR pattern %02h), RAS_DEV.LEAK 1, THRESHOLD %0d", chan,
-                                 dev, pattern, Threshold));
+    period = leak < Sweep ? Sweep : leak;
+    env.fw.write(SF_REG_RAS_DEV, sf_firmware::field(Threshold, 0) | sf_firmware::field(leak, 16));
     clear_log_and_irq();
     for (int g = 0; g < 2; g++) read_dev_ce(g, chan, dev, start_count[g]);
 
-    // Sequential lines alternate groups and walk the bank groups of one row, so each group
-    // decodes a line in nearly every cycle
     depth = 120;
     record();
     for (int pass = 0; pass < Passes; pass++) begin
@@ -640,7 +634,7 @@ class test_leak_meets_stream extends sf_ras_test_base;
     env.wait_cycles(2);
     bad = 0;
     foreach (reads[i]) if (reads[i].resp != 2'b00) bad++;
-    if (bad != 0) sf_tb_report::error($sformatf("%0d of %0d reads not OKAY", bad, reads.size()));
+    if (bad != 0) sf_tb_report::error($sformatf("LEAK %0d: %0d of %0d reads not OKAY", leak, bad, reads.size()));
 
     stripes();
     for (int g = 0; g < 2; g++) begin
@@ -648,10 +642,10 @@ class test_leak_meets_stream extends sf_ras_test_base;
       mark_last[g]   = 0;
       met_fewest[g]  = -1;
       every_phase[g] = 1;
-      for (int phase = 0; phase < Sweep; phase++) begin
+      for (int phase = 0; phase < period; phase++) begin
         int mark_at;
         int met;
-        model(g, phase, mark_at, met);
+        model(g, period, phase, mark_at, met);
         if (mark_at == 0) every_phase[g] = 0;
         else begin
           if (mark_first[g] == 0 || mark_at < mark_first[g]) mark_first[g] = mark_at;
@@ -659,36 +653,66 @@ class test_leak_meets_stream extends sf_ras_test_base;
         end
         if (met_fewest[g] < 0 || met < met_fewest[g]) met_fewest[g] = met;
       end
-      span[g] = stripe[g].size() > 0 ? stripe[g][$] - stripe[g][0] + 1 : 0;
       read_dev_ce(g, chan, dev, end_count[g]);
       read_mark(g, chan, mark[g]);
-      $display("group %0d: %0d lines in %0d cycles, the threshold reached at charge %0d to %0d over the 40 sweep phases, at least %0d visits met by a charge before it, DEV_CE up by %0d, MARK %04h",
-               g, stripe[g].size(), span[g], mark_first[g], mark_last[g], met_fewest[g], end_count[g] - start_count[g],
-               mark[g]);
+      $display("LEAK %0d, group %0d: %0d lines in %0d cycles, the threshold reached at charge %0d to %0d over the %0d leak phases, at least %0d leaks met by a charge before it, DEV_CE up by %0d, MARK %04h",
+               leak, g, stripe[g].size(), stripe[g].size() > 0 ? stripe[g][$] - stripe[g][0] + 1 : 0, mark_first[g],
+               mark_last[g], period, met_fewest[g], end_count[g] - start_count[g], mark[g]);
 
       if (met_fewest[g] < 1)
-        sf_tb_report::error($sformatf("group %0d: the stream left a sweep phase with no visit met by a charge", g));
+        sf_tb_report::error($sformatf("LEAK %0d, group %0d: the stream left a leak phase that no charge meets", leak, g));
       if (!every_phase[g]) begin
-        sf_tb_report::error($sformatf("group %0d: the stream does not reach the threshold at every sweep phase", g));
+        sf_tb_report::error($sformatf("LEAK %0d, group %0d: the stream does not reach the threshold at every leak phase",
+                                      leak, g));
         continue;
       end
 
       // The mark comes with the charge that reaches the threshold, and later lines charge nothing
+      allowed = stripes_until(g, stripe[g][mark_last[g] - 1] + MarkLag);
       if (!mark[g][4] || mark[g][3:0] != 4'(dev))
-        sf_tb_report::error($sformatf("group %0d: MARK of channel %0d reads %04h, mark 0 on device %0d expected", g, chan,
-                                      mark[g], dev));
-      if (mark[g][12]) sf_tb_report::error($sformatf("group %0d: second mark taken (MARK %04h)", g, mark[g]));
+        sf_tb_report::error($sformatf("LEAK %0d, group %0d: MARK of channel %0d reads %04h, mark 0 on device %0d expected",
+                                      leak, g, chan, mark[g], dev));
+      if (mark[g][12]) sf_tb_report::error($sformatf("LEAK %0d, group %0d: second mark taken (MARK %04h)", leak, g, mark[g]));
       if (end_count[g] - start_count[g] < mark_first[g])
-        sf_tb_report::error($sformatf("group %0d: DEV_CE up by %0d, the bucket cannot reach %0d before charge %0d", g,
-                                      end_count[g] - start_count[g], Threshold, mark_first[g]));
-      if (end_count[g] - start_count[g] > stripes_until(g, stripe[g][mark_last[g] - 1] + MarkLag))
-        sf_tb_report::error($sformatf("group %0d: DEV_CE up by %0d, the mark is due by charge %0d and only %0d lines follow within %0d cycles",
-                                      g, end_count[g] - start_count[g], mark_last[g],
-                                      stripes_until(g, stripe[g][mark_last[g] - 1] + MarkLag) - mark_last[g], MarkLag));
+        sf_tb_report::error($sformatf("LEAK %0d, group %0d: DEV_CE up by %0d, the bucket cannot reach %0d before charge %0d",
+                                      leak, g, end_count[g] - start_count[g], Threshold, mark_first[g]));
+      if (end_count[g] - start_count[g] > allowed)
+        sf_tb_report::error($sformatf("LEAK %0d, group %0d: DEV_CE up by %0d, the mark is due by charge %0d and only %0d lines follow within %0d cycles",
+                                      leak, g, end_count[g] - start_count[g], mark_last[g], allowed - mark_last[g],
+                                      MarkLag));
       if (mark[g][4]) env.ras.set_mark(g, 0, chan, dev);
     end
     env.fw.read(SF_REG_IRQ_STATUS, status);
-    if (!status[SF_REG_IRQ_STATUS_MARK_LSB]) sf_tb_report::error($sformatf("IRQ_STATUS %03h, MARK expected", status));
+    if (!status[SF_REG_IRQ_STATUS_MARK_LSB])
+      sf_tb_report::error($sformatf("LEAK %0d: IRQ_STATUS %03h, MARK expected", leak, status));
+  endtask
+
+  task body();
+    bit [7:0] pattern;
+
+    env.fw.boot();
+    pool.delete();
+    for (int i = 0; i < Lines; i++) pool.push_back(40'(i));
+    prefill();
+    env.fw.wait_idle();
+
+    // A fixed XOR pattern corrects every codeword, so every line read charges the bucket
+    chan    = int'($urandom % 5);
+    dev     = int'($urandom % 10);
+    pattern = random_pattern();
+    env.device_fault(-1, chan, dev, 1, pattern);
+    sf_tb_report::info($sformatf("channel %0d device %0d fails (XOR pattern %02h), THRESHOLD %0d", chan, dev, pattern,
+                                 Threshold));
+
+    foreach (periods[i]) begin
+      // The bucket restarted from zero at the mark and leaks the few later charges away before
+      // the marks are cleared
+      if (i > 0) begin
+        env.wait_cycles(Sweep * (MarkLag + 4));
+        for (int g = 0; g < 2; g++) env.set_marks(g, 0, chan, 0, 0, 0);
+      end
+      stream(periods[i]);
+    end
   endtask
 endclass
 
