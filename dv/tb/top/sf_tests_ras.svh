@@ -500,7 +500,7 @@ endclass
 // above the sweep. The bucket's leak cycles have a phase the testbench cannot see, so the stream
 // is modelled at every phase, and it is long enough that a charge meets a leak at each of them.
 class test_leak_meets_stream extends sf_ras_test_base;
-  localparam int Sweep     = 40;
+  localparam int Visit     = 41;
   localparam int Threshold = 600;
   localparam int Lines     = 1024;
   localparam int Passes    = 3;
@@ -509,7 +509,7 @@ class test_leak_meets_stream extends sf_ras_test_base;
   // specification does not bound that lag, so we allow the stripes of six cycles after it.
   localparam int MarkLag   = 6;
 
-  // A period that is a whole number of sweeps, so a leak in every LEAK cycles lands on a visit
+  // The shortest period and one above a sweep
   int     periods[2] = '{1, 80};
   int     chan;
   int     dev;
@@ -562,8 +562,8 @@ class test_leak_meets_stream extends sf_ras_test_base;
   endfunction
 
   // Bucket of one group from the interface rules: one up per charge, one down in each leak cycle
-  // unless the count is zero or a charge meets the leak. A LEAK below the sweep leaks once per
-  // sweep. Gives the number of the charge that reaches the threshold (0 when none does) and the
+  // unless the count is zero or a charge meets the leak. A LEAK below 41 leaks once every
+  // LEAK x ceil(41 / LEAK) cycles. Gives the number of the charge that reaches the threshold (0 when none does) and the
   // leaks met by a charge before it.
   function void model(int g, int period, int phase, output int mark_at, output int met);
     int count;
@@ -615,7 +615,7 @@ class test_leak_meets_stream extends sf_ras_test_base;
     int        bad;
     int        allowed;
 
-    period = leak < Sweep ? Sweep : leak;
+    period = leak * ((Visit + leak - 1) / leak);
     env.fw.write(SF_REG_RAS_DEV, sf_firmware::field(Threshold, 0) | sf_firmware::field(leak, 16));
     clear_log_and_irq();
     for (int g = 0; g < 2; g++) read_dev_ce(g, chan, dev, start_count[g]);
@@ -708,7 +708,7 @@ class test_leak_meets_stream extends sf_ras_test_base;
       // The bucket restarted from zero at the mark and leaks the few later charges away before
       // the marks are cleared
       if (i > 0) begin
-        env.wait_cycles(Sweep * (MarkLag + 4));
+        env.wait_cycles(Visit * (MarkLag + 4));
         for (int g = 0; g < 2; g++) env.set_marks(g, 0, chan, 0, 0, 0);
       end
       stream(periods[i]);
