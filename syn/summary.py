@@ -47,22 +47,26 @@ def read_counts(path):
 
 
 def module_cells(path):
-    """Mapped cells per submodule before flattening, summed over its instances."""
+    """Mapped cells of each submodule type of a unit before flattening, excluding the cells of its
+    own submodules, summed over its instances."""
     totals = Counter()
     instances = Counter()
     module = None
     for line in need(path).splitlines():
         header = re.match(r"^=== (.+) ===$", line)
         if header:
-            module = None if header.group(1) == "design hierarchy" else header.group(1).split("$")[0]
+            name = header.group(1)
+            module = None if name == "design hierarchy" else name.partition("$")[0]
+            if module:
+                instances[module] += 1
+                totals[module] += 0
             continue
-        match = re.match(r"^\s+(\d+) cells$", line)
+        match = re.match(r"^\s+(\d+)\s+(?:[\d.eE+-]+\s+)?cells$", line)
         if module and match:
             totals[module] += int(match.group(1))
-            instances[module] += 1
             module = None
     if not totals:
-        sys.exit(f"{path} holds no module counts")
+        sys.exit(f"{path} holds no module")
     return totals, instances
 
 
@@ -204,7 +208,7 @@ def main():
         if variant not in variants:
             continue
         totals, counts = module_cells(out / variant / "stat_modules.txt")
-        print(f"Yosys cells of {variant} per submodule, before flattening and buffering")
+        print(f"Yosys cells of {variant} per submodule type, own cells without those of its submodules")
         print(f"  {'module':<24} {'inst':>5} {'cells':>9}")
         for module, cells in sorted(totals.items(), key=lambda item: -item[1]):
             print(f"  {module:<24} {counts[module]:>5} {cells:>9}")
