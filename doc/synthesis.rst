@@ -73,14 +73,8 @@ path is exact. We estimate that this needs about 18 GB and have not run it.
 Results
 =======
 
-The figures come from two ``make synth`` runs. The first ran on the
-committed tree before the scheduler's last two timing fixes and gave every
-unit netlist. The second synthesized the scheduler again with both fixes
-(the field selection of the winning entry built as reductions, and the timing
-set registered on entry) and took every other unit from the first run with
-``SYNTH_REUSE=1``. The host, the issue stage's power-state gate and the
-refresh unit have changed since the first run, so their rows and the glue row
-describe the earlier RTL.
+The figures come from one ``make synth`` run of the current tree, in which
+every unit and the glue were synthesized from their current RTL.
 
 Cells and area are counted after buffering. The own-path columns come from
 the unit runs, the block columns from the linked block, where each unit is
@@ -90,38 +84,78 @@ the path group of the paths that end in it.
 Unit         Inst Cells     Logic (um2) Macros Own WNS   Own TNS       Block WNS  Block
                                                 (ps)      (ps)          (ps)       failing
 ============ ==== ========= =========== ====== ========= ============= ========== =========
-sf_sched     2    1,097,765 127,552     32     -285      -4,783        -37        1 each
-sf_host      1    864,744   108,140     128    555       0             met        0
+sf_sched     2    1,368,622 155,422     32     218       0             met        0
+sf_host      1    962,862   120,284     128    816       0             met        0
 sf_ecc_g0    1    193,233   25,166      0      996       0             met        0
 sf_ecc_g1    1    193,235   25,166      0      996       0             met        0
-sf_ras       1    191,755   23,268      0      713       0             met        0
-sf_refresh   2    35,925    4,536       5      1,012     0             met        0
+sf_ras       1    191,760   23,269      0      713       0             met        0
+sf_refresh   2    36,021    4,541       5      1,012     0             122        0
 sf_raim      2    58,938    8,287       0      1,844     0             met        0
-sf_issue     2    71,352    9,018       1      1,297     0             met        0
+sf_issue     2    74,871    9,328       1      1,301     0             met        0
 sf_align     2    78,285    10,895      50     1,345     0             met        0
-sf_rebuild   1    6,546     789         0      1,149     0             met        0
-sf_csr       1    10,308    1,299       1      1,327     0             met        0
-sf_top glue  1    498       60          0                              -67        30
+sf_rebuild   1    12,824    1,599       0      1,021     0             met        0
+sf_csr       1    10,523    1,328       1      1,261     0             met        0
+sf_top glue  1    503       62          0                              met        0
 ============ ==== ========= =========== ====== ========= ============= ========== =========
 
-The block has 4,144,849 cells, 0.50 mm2 of logic and 305 macros with
-0.07 mm2. The linked run gives a worst slack of -66.9 ps and 32 failing
-endpoints. With the scheduler's own paths added once per instance, the
-worst slack is -285.2 ps, the TNS -11,646 ps and 350 endpoints fail, so the
-block misses 400 MHz by 285 ps.
+The block has 4,798,414 cells, 0.57 mm2 of logic and 305 macros with
+0.07 mm2. The linked run gives a worst slack of +121.9 ps and no failing
+endpoint, and with the scheduler's own paths added the worst slack is still
++121.9 ps, because the scheduler's own worst path has +217.6 ps. So the
+block meets 400 MHz at the slow corner before placement. The worst paths of
+the block run from ``phy_alert_i`` through the issue stage's alert logic
+into the refresh unit, where the 800 ps input budget takes a third of the
+cycle.
 
-* The scheduler's worst paths run from its row command register through the
-  bank state and the next row pick back into the row command register, about
-  2.7 ns. Before the two fixes the scheduler missed by 1,772 ps through a
-  chain of 36 five-input AND cells that selected the winning entry's address,
-  and ``timing_cfg_i`` missed by 1,652 ps in the block.
-* 30 registers of the power-state gate in the sf_top glue miss by 67 ps on
-  one net with 60 loads and no buffer, behind ``close_ok_o`` of the
-  scheduler and ``issue_busy_o`` of sf_issue. The gate now counts from
-  registered copies of those flags, which times at +373 ps alone, but the
-  block has not been timed again with it.
-* sf_host timed alone after its read-table lookup and read-return changes
-  has a worst slack of +766 ps, against +555 ps in the table.
+The scheduler's stage-2 loop no longer compares candidate addresses with the
+picks. In the cycle of a pick the winner's bank, bank group and rank are
+decoded into registered masks, and each candidate looks its own bank up in
+them (see the Scheduler and refresh specification). With that change the
+scheduler's own worst slack went from +60.4 ps to +217.6 ps, measured by two
+``make synth`` runs on the trees before and after it, and its cell count grew
+by 200,000, the cost of the mask lookups.
+
+Cells per submodule
+-------------------
+
+The two largest units, counted by Yosys before flattening and buffering. A
+row counts the cells of every instance of that module, without those of its
+own submodules.
+
+================= ==== ========= ================= ==== =========
+sf_sched          Inst Cells     sf_host           Inst Cells
+================= ==== ========= ================= ==== =========
+sf_sched_queue    2    802,703   sf_host_rd_table  4    394,689
+sf_sched_hazard   1    200,182   sf_host_rd_out    4    158,072
+sf_sched_bank     1    102,100   sf_fifo           8    79,220
+sf_sched_enq      1    20,802    sf_host_wr_port   4    67,940
+sf_smear          30   17,830    sf_smear          70   34,750
+sf_sched_maint    1    12,233    sf_map            8    28,811
+sf_onehot_select  4    11,928    sf_host_wr_group  2    25,004
+sf_ffs            13   11,877    sf_ffs            26   20,316
+sf_sched_pick     1    7,461     sf_host_rd_group  2    18,422
+sf_sched_mode     1    2,341     sf_host_pick      18   6,276
+sf_sched          1    1,783     sf_host_free      8    5,014
+sf_sched_rank     1    1,329     sf_onehot_enc     8    1,496
+others            4    197       others            9    436
+================= ==== ========= ================= ==== =========
+
+Two submodules are above 150,000 cells per instance:
+
+* ``sf_sched_queue`` (about 400,000 cells per side) holds the 158 read or
+  94 write entries with their addresses, blockers and row-hit bits, and an
+  older-same-bank matrix of N by N bits per side. The matrix lets stage 1
+  find every bank's oldest row hit and oldest request with AND-OR
+  reductions instead of age compares. Its flops and the per-bank reductions
+  over all entries are most of the count.
+* ``sf_sched_hazard`` (200,182 cells) looks up each of the 252 candidates'
+  registered bank and rank in the busy masks of every bank and rank, which
+  is a selection over all banks per mask and candidate. That replaces the
+  per-entry address compares against the last two picks, which were the
+  slowest path of the block.
+
+The host's read tables and read output stages pass 150,000 cells only in
+total over their four ports (about 99,000 and 40,000 per port).
 
 Running it
 ==========
@@ -135,9 +169,9 @@ is the largest step in each tool, as the table shows, so run it with
 ======== =============== ==================== ===================
 Unit     Yosys           OpenROAD buffering   OpenSTA with model
 ======== =============== ==================== ===================
-sf_sched 47 min, 5.0 GB  25 min, 7.8 GB       19 min, 5.7 GB
-sf_host  13 min, 3.1 GB  9 min, 3.5 GB        2 min, 2.5 GB
-block                                         6 min, 6.3 GB
+sf_sched 14 min, 5.0 GB  9 min, 5.6 GB        3 min, 4.0 GB
+sf_host  7 min, 3.6 GB   6 min, 3.9 GB        1 min, 2.7 GB
+block                                         2 min, 6.9 GB
 ======== =============== ==================== ===================
 
 Every other unit takes less than 5 minutes and 1 GB in each step. Most of
