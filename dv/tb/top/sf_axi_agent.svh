@@ -5,6 +5,7 @@ class sf_axi_agent;
   virtual sf_axi_if  vif;
   virtual sf_sys_if  sys;
   sf_scoreboard      sb;
+  sf_bus_account     account;
 
   // Requests waiting to be sent
   sf_axi_txn aw_queue[$];
@@ -141,6 +142,7 @@ class sf_axi_agent;
       t = aw_cur;
       aw_cur = null;
       sb.write_accepted(t, now);
+      if (account != null) account.accepted(t);
       b_wait.push_back(t);
       writes_open++;
       if (writes_open > max_writes_seen) max_writes_seen = writes_open;
@@ -179,6 +181,7 @@ class sf_axi_agent;
           writes_done++;
           if (t.legal && t.in_range) b_count_group[t.group]++;
           sb.write_response(t, vif.bresp, now);
+          if (account != null && vif.bresp != 2'b00) account.answered(t);
           t.done = 1;
         end
       end
@@ -192,6 +195,7 @@ class sf_axi_agent;
       t = ar_cur;
       ar_cur = null;
       sb.read_accepted(t, now);
+      if (account != null) account.accepted(t);
       r_wait[t.id].push_back(t);
       reads_open++;
       if (reads_open > max_reads_seen) max_reads_seen = reads_open;
@@ -215,6 +219,7 @@ class sf_axi_agent;
           sf_tb_report::error($sformatf("port %0d R beat of id %0h between the beats of %s", port, vif.rid,
                                         r_partial.sprint()));
         if (t.first_r_time < 0) t.first_r_time = now;
+        if (account != null) account.answered(t);
         t.rbeats.push_back(vif.rdata);
         t.beat_resp.push_back(vif.rresp);
         if (vif.rlast != (t.rbeats.size() == t.beats()))

@@ -30,6 +30,9 @@ class sf_axi_txn;
   longint      wlast_time  = -1;
   int          seq;
 
+  // Waiting in its group for its RD or WR, as the data-bus account sees it
+  bit          bus_waiting;
+
   // Response
   bit [1:0]    resp;
   bit [1:0]    beat_resp[$];

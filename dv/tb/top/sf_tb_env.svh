@@ -20,6 +20,7 @@ class sf_tb_env;
   sf_axi_agent   agent[4];
   sf_apb_driver  apb;
   sf_firmware    fw;
+  sf_bus_account bus;
 
   bit            enabled;
   bit            in_service[5];
@@ -54,7 +55,11 @@ class sf_tb_env;
     sf_tb_report::info($sformatf("reference code matches %0d galois vectors", vectors));
     for (int c = 0; c < 5; c++) phy[c] = new(c, phy_vif[c], dcfg, tm);
     bank_check = new();
-    for (int p = 0; p < 4; p++) agent[p] = new(p, axi_vif[p], sys, sb);
+    bus = new(this);
+    for (int p = 0; p < 4; p++) begin
+      agent[p] = new(p, axi_vif[p], sys, sb);
+      agent[p].account = bus;
+    end
     apb = new(apb_vif);
     fw  = new(apb, this);
   endfunction
@@ -82,6 +87,7 @@ class sf_tb_env;
     fork
       monitor();
     join_none
+    bus.run();
   endtask
 
   task wait_cycles(int cycles);
@@ -98,6 +104,7 @@ class sf_tb_env;
 
     // A channel killed since boot missed writes, so nothing it holds is settled
     sb.reset(kill_seen ? -1 : last_idle);
+    bus.flush();
     kill_seen = 0;
     last_idle = -1;
     for (int c = 0; c < 5; c++) begin
@@ -168,6 +175,7 @@ class sf_tb_env;
 
   function void stats_clear();
     stat_start = now();
+    bus.clear();
     foreach (bus_busy[g]) begin
       bus_busy[g] = 0;
       foreach (row_ops[g, i]) row_ops[g][i] = 0;

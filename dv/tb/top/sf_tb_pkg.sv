@@ -12,6 +12,7 @@ package sf_tb_pkg;
   `include "sf_replay_check.svh"
   `include "sf_refresh_watch.svh"
   `include "sf_scoreboard.svh"
+  `include "sf_bus_account.svh"
   `include "sf_axi_agent.svh"
   `include "sf_apb_driver.svh"
   `include "sf_firmware.svh"
@@ -27,5 +28,6 @@ package sf_tb_pkg;
   `include "sf_tests_scrub.svh"
   `include "sf_tests_host.svh"
   `include "sf_tests_closure.svh"
+  `include "sf_tests_writeback.svh"
   `include "sf_tests.svh"
 endpackage

@@ -661,6 +661,7 @@ class test_kill_throughput extends sf_alert_test_base;
   bit [39:0] stream[4][$];
   bit [7:0]  stream_id[4][$];
   bit        stop_feed;
+  string     phase = "saturated reads";
 
   function new();
     super.new("test_kill_throughput");
@@ -720,8 +721,10 @@ class test_kill_throughput extends sf_alert_test_base;
     start_feed();
     env.wait_cycles(Warmup);
     done_before = reads_done();
+    env.stats_clear();
     env.wait_cycles(Window);
     lines_per_cycle = real'(reads_done() - done_before) / real'(Window);
+    env.bus.report(phase);
     stop_feed = 1;
     env.drain(100000);
   endtask
@@ -748,6 +751,7 @@ class test_kill_throughput extends sf_alert_test_base;
   task measure(string mode, output real lines_per_cycle, output int median);
     real mean;
     int  worst;
+    phase = mode;
     measure_throughput(lines_per_cycle);
     measure_latency(median, mean, worst);
     $display("%s: read throughput %0.3f lines per cycle, unloaded read latency median %0d cycles (mean %0.1f, max %0d)",

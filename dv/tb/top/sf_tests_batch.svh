@@ -172,7 +172,7 @@ class test_rb4_rready_low extends sf_test_base;
     // Floors and caps at their reset values
     env.fw.boot();
     env.fw.check(SF_REG_HOST_FLOOR, 32'h1010_1010, '1, "HOST_FLOOR");
-    env.fw.check(SF_REG_HOST_CAP, 32'h4040_4040, '1, "HOST_CAP");
+    env.fw.check(SF_REG_HOST_CAP, 32'h5050_5050, '1, "HOST_CAP");
     set_backpressure(100, 0);
     make_pool(2048);
     depth = 48;
@@ -258,9 +258,13 @@ class test_rb3_writeback_batch extends sf_rebuild_test_base;
   longint    race_due[$];
   bit        racing;
   int        races;
+  int        race_delay = 192;
+  int        share = 32;
+  string     tag = "RB-3";
+  longint    walk_rd[bit [39:0]];
 
-  function new();
-    super.new("test_rb3_writeback_batch");
+  function new(string name = "test_rb3_writeback_batch");
+    super.new(name);
     watchdog = 500000;
   endfunction
 
@@ -298,10 +302,11 @@ class test_rb3_writeback_batch extends sf_rebuild_test_base;
         continue;
       end
       if (!racing || raced.exists(line) || $urandom % 2 == 0) continue;
-      raced[line] = 1;
+      raced[line]   = 1;
+      walk_rd[line] = env.now();
       races++;
       race_line.push_back(line);
-      race_due.push_back(env.now() + longint'($urandom % 192));
+      race_due.push_back(env.now() + longint'($urandom % race_delay));
     end
   endfunction
 
@@ -315,6 +320,28 @@ class test_rb3_writeback_batch extends sf_rebuild_test_base;
       race_line.delete(i);
       race_due.delete(i);
     end
+  endfunction
+
+  // Outcome by the time from the walk read to the host write's B, in steps of 32 cycles
+  function void report_delays();
+    int    tally[16][3];
+    int    bin;
+    int    kind;
+    string text;
+    foreach (race_write[line]) begin
+      if (!wr_seen.exists(line) || !walk_rd.exists(line) || race_write[line].b_time < 0) continue;
+      bin = int'((race_write[line].b_time - walk_rd[line]) / 32);
+      if (bin > 15) bin = 15;
+      if (wr_seen[line] == 1) kind = 0;
+      else if (first_wr[line] > race_write[line].b_time) kind = 1;
+      else kind = 2;
+      tally[bin][kind]++;
+    end
+    text = "";
+    for (int b = 0; b < 16; b++)
+      if (tally[b][0] + tally[b][1] + tally[b][2] != 0)
+        text = {text, $sformatf(" %0d-%0d: %0d/%0d/%0d;", 32 * b, 32 * b + 31, tally[b][0], tally[b][1], tally[b][2])};
+    $display("walk read to host B in cycles, races dropped/waiting/issued:%s", text);
   endfunction
 
   task body();
@@ -385,7 +412,7 @@ class test_rb3_writeback_batch extends sf_rebuild_test_base;
     depth    = 40;
     id_count = 64;
     traffic_background(100000000);
-    begin_rebuild(victim, 32);
+    begin_rebuild(victim, share);
     wait_join();
     racing = 1;
 
@@ -415,9 +442,10 @@ class test_rb3_writeback_batch extends sf_rebuild_test_base;
       else if (first_wr[line] > race_write[line].b_time) waiting++;
       else behind++;
     end
-    label = alerts ? "RB-3 host writes racing walk write-backs with alerts" : "RB-3 host writes racing walk write-backs";
+    label = {tag, alerts ? " host writes racing walk write-backs with alerts" : " host writes racing walk write-backs"};
     $display("%s: %0d races, %0d write-backs dropped, %0d waiting in the write queue when the host write was enqueued, %0d already issued",
              label, races, dropped, waiting, behind);
+    report_delays();
     if (alerts) begin
       $display("errors aimed at WRs while racing: %0d, %0d landed", aimed, landed);
       if (landed < 4) sf_tb_report::error($sformatf("only %0d errors landed on WRs", landed));
@@ -502,6 +530,8 @@ class test_rb2_full_rate_rebuild extends sf_rebuild_test_base;
     env.wait_cycles(Span);
     util[0] = env.utilization(0);
     util[1] = env.utilization(1);
+    env.bus.report("RB-2 full rate beside a rebuild");
+    env.bus.report_batches("RB-2 full rate beside a rebuild");
     env.fw.read_walk(last);
     for (int g = 0; g < 2; g++) walked[g] = real'(walk_index(last[g]) - walk_index(first[g])) / real'(Span);
     mix.finish();

@@ -76,12 +76,13 @@ virtual class sf_param_test_base extends sf_test_base;
     stop_traffic = 0;
   endtask
 
-  // Data-bus utilization of both groups over span cycles
-  task measure(int span, output real util[2]);
+  // Data-bus utilization of both groups over span cycles, with the cycle account when named
+  task measure(int span, output real util[2], input string what = "");
     env.stats_clear();
     env.wait_cycles(span);
     util[0] = env.utilization(0);
     util[1] = env.utilization(1);
+    if (what != "") env.bus.report(what);
   endtask
 
   function string percent(real value);
@@ -818,20 +819,20 @@ class test_seq_throughput extends sf_param_test_base;
     env.fw.check(SF_REG_SCHED_WM, 32'h0008_1030, '1, "SCHED_WM");
     env.fw.check(SF_REG_SCHED_CTRL, 32'h0002_0200, '1, "SCHED_CTRL");
     env.fw.check(SF_REG_HOST_FLOOR, 32'h1010_1010, '1, "HOST_FLOOR");
-    env.fw.check(SF_REG_HOST_CAP, 32'h4040_4040, '1, "HOST_CAP");
+    env.fw.check(SF_REG_HOST_CAP, 32'h5050_5050, '1, "HOST_CAP");
     set_backpressure(100, 0);
     lines = 4096;
     base  = 0;
 
     for (int p = 0; p < 4; p++) feed(p, 1, base, lines, p, 4);
     env.wait_cycles(400);
-    measure(1200, util[0]);
+    measure(1200, util[0], "sequential writes");
     wait_feeders();
     env.drain();
 
     for (int p = 0; p < 4; p++) feed(p, 0, base, lines, p, 4);
     env.wait_cycles(400);
-    measure(1200, util[1]);
+    measure(1200, util[1], "sequential reads");
     wait_feeders();
     env.drain();
 
@@ -839,7 +840,7 @@ class test_seq_throughput extends sf_param_test_base;
     for (int p = 0; p < 2; p++) feed(p, 0, base, lines, p, 2);
     for (int p = 2; p < 4; p++) feed(p, 1, base + 40'(lines), lines, p - 2, 2);
     env.wait_cycles(600);
-    measure(2000, util[2]);
+    measure(2000, util[2], "sequential mix");
     stop_feeders();
     env.drain();
 
@@ -885,7 +886,7 @@ class test_random_closed_page extends sf_param_test_base;
     write_pct = 0;
     feed_pool(256);
     env.wait_cycles(600);
-    measure(2000, util);
+    measure(2000, util, $sformatf("random closed-page lines, %0d rank(s)", ranks));
     stop_feeders();
     env.drain();
 
@@ -937,7 +938,7 @@ class test_full_rate extends sf_param_test_base;
     done_before = 0;
     foreach (env.agent[p]) done_before += env.agent[p].reads_done + env.agent[p].writes_done;
     span = 2000;
-    measure(span, util);
+    measure(span, util, "full rate");
     done_after = 0;
     foreach (env.agent[p]) done_after += env.agent[p].reads_done + env.agent[p].writes_done;
     stop_feeders();
@@ -956,7 +957,7 @@ class test_full_rate extends sf_param_test_base;
     bound = mix.read_bound(32, 0, terms);
     mix.start(base, base + 40'(lines), lines, 32);
     env.wait_cycles(600);
-    measure(span, util);
+    measure(span, util, "full rate, 32 reads per port");
     mix.finish();
     $display("RB-2 full rate, 32 reads per port at most: data bus %0.3f lines per cycle (group 0 %s, group 1 %s), target 1.70",
              util[0] + util[1], percent(util[0]), percent(util[1]));

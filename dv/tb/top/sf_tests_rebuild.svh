@@ -881,6 +881,7 @@ class test_rebuild_share extends sf_rebuild_test_base;
     env.wait_cycles(4000);
     $display("DR-9 host traffic alone (%0d%% writes): data-bus use %0.1f%% and %0.1f%%", host_writes,
              100.0 * env.utilization(0), 100.0 * env.utilization(1));
+    env.bus.report("host traffic alone");
 
     foreach (shares[s]) begin
       env.fw.write(SF_REG_IRQ_STATUS, '1);
@@ -901,6 +902,8 @@ class test_rebuild_share extends sf_rebuild_test_base;
       $display("DR-9 SHARE %0d (%0.1f%% of data-bus cycles): walk %0.4f and %0.4f lines per cycle, target %0.4f (SHARE / 256), data-bus use %0.1f%% and %0.1f%%",
                shares[s], 100.0 * real'(shares[s]) / 128.0, rate[0], rate[1], target, 100.0 * util[0],
                100.0 * util[1]);
+      env.bus.report($sformatf("SHARE %0d walking", shares[s]));
+      env.bus.report_batches($sformatf("PT-5 SHARE %0d walking", shares[s]));
       for (int g = 0; g < 2; g++) begin
         if (rate[g] < 0.95 * target || rate[g] > 1.05 * target) begin
           sf_tb_report::error($sformatf("SHARE %0d: group %0d walks %0.4f lines per cycle, more than 5%% from %0.4f",
