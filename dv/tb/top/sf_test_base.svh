@@ -110,16 +110,42 @@ virtual class sf_test_base;
     while (traffic_running != 0) env.wait_cycles(1);
   endtask
 
+  // Returns once a refresh of the rank has been seen and none has followed for tRFC1 + 32
+  // cycles. Refreshes, pulled-in ones too, come in bursts at most every REFI / 4 cycles, so a
+  // read sent then meets none.
+  task after_refresh(int group, int rank);
+    longint seen;
+    longint start;
+    longint quiet;
+    quiet = longint'(env.tm.to_regs().rfc1) + 32;
+    start = env.now();
+    seen  = env.bus.refresh_start[group][rank];
+    while (env.bus.refresh_start[group][rank] == seen && env.now() - start < 20000) env.wait_cycles(1);
+    while (env.now() - env.bus.refresh_start[group][rank] < quiet && env.now() - start < 20000) env.wait_cycles(1);
+  endtask
+
   // Unloaded read latency (AR handshake to first R beat) and the data-bus utilization of a
-  // sequential read stream over lines base to base + count - 1, which must hold data
+  // sequential read stream over lines base to base + count - 1, which must hold data. Each of
+  // the 16 reads goes out at the same point after a refresh of its rank, so that the healthy
+  // and the degraded run see the same refresh state.
   task measure_reads(bit [39:0] base, int count, output real latency, output real utilization);
-    sf_axi_txn read;
-    longint    total;
+    sf_axi_txn  read;
+    longint     total;
+    bit [39:0]  line;
+    bit         group;
+    dram_addr_t addr;
     total = 0;
     for (int i = 0; i < 16; i++) begin
-      read = env.read_line(i % 4, base + 40'(i * 37 % count), 8'h31);
+      line = base + 40'(i * 37 % count);
+      env.map.decode(line, group, addr);
+      after_refresh(int'(group), int'(addr.rank));
+      read = env.read_line(i % 4, line, 8'h31);
       env.wait_done(read);
       total += read.first_r_time - read.accept_time;
+      sf_tb_report::info($sformatf("read %0d of line %0h (group %0d bg %0d bank %0d): %0d cycles, last refresh of its rank %0d cycles before its AR",
+                                   i, read.line, read.group, read.dram.bg, read.dram.bank,
+                                   read.first_r_time - read.accept_time,
+                                   read.accept_time - env.bus.refresh_start[read.group][read.dram.rank]));
     end
     latency = real'(total) / 16.0;
     for (int i = 0; i < count; i++) void'(env.read_line(i % 4, base + 40'(i), 8'h32));
