@@ -350,6 +350,97 @@ mix and a rebuild share within 5% at 50%.
      - test_rebuild_share, test_rebuild_share_mix (data-bus use while
        walking)
 
+Review of pick timing, the return-slot cap and the write-back table
+===================================================================
+
+One reviewer, with the requirements and the plan, checked three changes. The
+scheduler's stage-2 hazard state moves out of the per-entry comparison so
+that the pick loop meets 400 MHz, the per-port return-slot cap gets a new
+reset value, and maintenance write-backs wait for their batch in the
+maintenance table instead of in pick entries, with batches of at least 30 at
+a 50% share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - PT-1
+     - Per-entry hazard bits built from the pick register reach stage 2 one
+       cycle late. An ACT to rank 0, bank group 3, bank 0 in cycle t and an
+       ACT to bank 2 of the same bank group in t + 1 are 8 DRAM clocks apart
+       against a tRRD_L of 16, and the same happens to two RDs in one bank
+       group (tCCD_L) and to a refresh PRE one cycle after a RD (tRTP). Built
+       in cycle t instead, the winner's one-hot passes a per-entry AND-OR
+       inside the loop, and an entry enqueued in t misses the pick.
+     - critical
+     - Stage 2 keeps its hazard state per bank, bank group and rank. In the
+       pick cycle a decode of the winner's fields, and of every rank-level
+       command, sets it, and each candidate looks up its own registered bank
+       fields.
+     - test_random_params and test_row_hammer (zero DIMM timing violations),
+       sched_unit random runs. A directed sched_unit run of the three cases
+       is not written yet.
+   * - PT-2
+     - A walk read of line L returns and its write-back waits outside the
+       queue, where L is no longer in the conflict table. A host write to L
+       enqueued 20 cycles later marks nothing dirty and finds no blocker. The
+       write-back enters at its batch, lands after the host write, and the
+       line reverts to its old data, which later reads return as OKAY.
+     - critical
+     - A step keeps its table entry and dirty bit until its write-back takes
+       a write entry or is dropped, and a host write enqueued in that same
+       cycle is compared too.
+     - test_pt2_walk_writeback, test_pt2_scrub_writeback (host writes swept
+       from the maintenance read to past the batch), test_rb3_writeback_batch,
+       ``make formal`` (maintenance dirty check)
+   * - PT-3
+     - The batch trigger counts write entries or sees no age. At the end of
+       a walk fewer than 30 write-backs wait forever with the hosts idle or
+       reading only, the watermark never passes them and the rebuild never
+       ends. Counted on write entries instead, the table fills and the walk
+       stalls after 64 lines.
+     - critical
+     - The trigger counts write-backs waiting in the table, and each carries
+       an age stamp, so the age cap drains the last ones.
+     - test_pt3_walk_tail seeds 1 and 2 (the steps in flight when SHARE
+       drops to 0 are passed within the drain limit, hosts idle and hosts
+       reading only), seeds 3 and 4 in ``make test-long`` (whole walk of the
+       smallest population to HEALTHY within a cycle limit, hosts idle and
+       hosts reading only)
+   * - PT-4
+     - The maintenance data buffer still had 24 lines. A read reserves its
+       line up front, so at most 24 steps are in flight, which gives 24 to
+       32% of the bus against a 50% share.
+     - major
+     - A 64-line maintenance data buffer per group.
+     - test_rebuild_share at SHARE 64
+   * - PT-5
+     - A read that reserves its write entry up front and a trigger at half
+       the write entries contradict batches of 30, because they need 60 pick
+       entries. With 32 entries the trigger fires at 16, a turnaround pair
+       comes every 64 cycles, the bus is 81% busy and the hosts get 31%.
+     - major
+     - No write entry is reserved up front. The trigger counts write-backs
+       waiting in the table (at least 30), and the maintenance write entries
+       cover one batch plus the write-backs inside ``alert_window``.
+     - test_rebuild_share, test_rebuild_share_mix (batch length, turnaround
+       pairs per 1,000 cycles and data-bus use while walking)
+   * - PT-6
+     - A cap reset value of 112 subtracted the floor of one other port, but
+       four ports share a group's 128 slots. A lone port can only reach 80,
+       and honouring 112 above the floors starves the floors of two ports
+       while port 0 holds ``rready`` low.
+     - minor
+     - ``HOST_CAP`` resets to 80, the group's slots less the floors of the
+       other three ports.
+     - test_rb4_rready_low (two ports hold ``rready`` low at the reset
+       floors and caps), test_seq_throughput (reset floors and caps)
+
 Found by model checking
 =======================
 

@@ -138,11 +138,29 @@ test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data b
                              requests queued per port), whose data-bus use alone is printed first.
                              Over 20,000 cycles of walking, progress within 5% of ``SHARE / 256``
                              lines per cycle and the data bus at least 80% busy, each in each group
-                             and all four figures printed. Each run ends with a firmware kill of the
+                             and all four figures printed, with the cycle account and the write
+                             batches of the window. Each run ends with a firmware kill of the
                              rebuilt channel, which stops the walk (REBUILD_BUSY clear, DONE clear,
                              KILLED, ERR_REBUILD with DEV 1).
 test_rebuild_share_mix       test_rebuild_share at SHARE 64 with the hosts issuing reads and writes
                              half and half, with the same checks.
+test_pt2_walk_writeback      test_rb3_writeback_batch at SHARE 64 with host writes sent 0 to 399
+                             cycles after the walk read, so they meet write-backs waiting in the
+                             maintenance table, taking their write entry, queued and issued. The
+                             outcomes are printed by delay, and every walk line reads back its
+                             newest host data.
+test_pt2_scrub_writeback     the same sweep behind patrol scrub (INTERVAL 4) over 384 written lines
+                             per group, while host reads of other lines keep the groups in read
+                             mode. At least 8 write-backs dropped and 8 host writes after a
+                             write-back entered the queue, and every line reads back its newest
+                             host data.
+test_pt3_walk_tail           a walk at SHARE 64 with the hosts idle (odd seeds) or reading other
+                             lines (even seeds), then SHARE 0. The watermark must pass every line
+                             whose walk RD was sent within ``2 * AGE_CAP + 4 * ALERT_WINDOW + 2000``
+                             cycles, and the walk moves on at SHARE 64 again. Seeds 3 and 4, in
+                             ``make test-long``, walk the smallest population to its end instead,
+                             which must give REBUILD_DONE and HEALTHY within twice the time the
+                             share allows.
 test_rb3_writeback_batch     host reads of other lines keep the groups in read mode while a rebuild
                              at SHARE 32 walks written lines, and a host write is sent 0 to 191
                              cycles after half of the walk reads. The WRs on the PHY sort each race
@@ -327,6 +345,53 @@ the port's other reads on R           ``2 (n - 1)``
 
 For example, at the reset register values and the default DDR5-6400 timing
 with n = 32 and no rebuild, the bound comes to about 900 cycles.
+
+Data-bus cycle account
+----------------------
+
+The throughput tests (test_seq_throughput, test_random_closed_page,
+test_full_rate, test_kill_throughput, test_rebuild_share,
+test_rebuild_share_mix and test_rb2_full_rate_rebuild) print an account of
+every cycle of each measured window beside the figure, one line per group.
+The testbench builds it from the AXI ports and the PHY of the first channel
+in service. A host request waits in its group from its AR or AW handshake
+until the RD or WR of its line appears on that group's PHY, and a transfer
+that fails its shape or capacity check never waits. Each cycle falls in the
+first category that fits:
+
+==================== ======================================================
+Category             Cycle
+==================== ======================================================
+read bursts          Read data is on the PHY (``rddata_valid``).
+write bursts         Write data is on the PHY (``wrdata_en``) and no read data.
+no eligible request  No burst, and no host request waits in the group.
+refresh              No burst, and every waiting request is for a bank that a
+                     refresh has closed, which is the whole rank for REFab and
+                     RFMab and one bank per bank group for REFsb and RFMsb,
+                     counted from the command for tRFC1, tRFCsb, tRFM or
+                     tRFMsb.
+turnaround           No burst and not refresh, with requests waiting, in an idle
+                     run whose bursts before and after differ in direction or
+                     in rank.
+waiting on timing    Every other cycle without a burst. Requests wait, and the
+                     bursts on both sides of the idle run are of the same
+                     direction and rank, or no burst has ended the run when
+                     the window closes.
+==================== ======================================================
+
+The six add up to the cycles of the window, and a test whose account does
+not add up fails. Maintenance steps cannot be seen at the ports, so a cycle
+in which only a walk or scrub step waits counts as no eligible request. RDs
+and WRs that match no waiting host request are counted apart, as maintenance
+commands. A maintenance RD of a line that a host read also waits for ends
+that host read's wait, which can only move cycles from waiting on timing to
+no eligible request.
+
+The rebuild-share tests and test_rb2_full_rate_rebuild also print the write
+batches of the window. A batch is a run of write bursts between read bursts,
+so each batch costs one turnaround pair. They give the number of batches,
+their mean and longest length in bursts, the turnaround pairs per 1,000
+cycles and the data-bus use while walking.
 
 Use case 6: alert retry is exact
 --------------------------------
@@ -540,6 +605,12 @@ RB-2    test_full_rate, test_rb2_full_rate_rebuild
 RB-3    test_rb3_writeback_batch
 RB-4    test_rb4_rready_low
 RB-5    test_rebuild_share, test_rebuild_share_mix
+PT-1    test_random_params, test_row_hammer, sched_unit random runs
+PT-2    test_pt2_walk_writeback, test_pt2_scrub_writeback, test_rb3_writeback_batch
+PT-3    test_pt3_walk_tail
+PT-4    test_rebuild_share (SHARE 64)
+PT-5    test_rebuild_share, test_rebuild_share_mix (write batches printed)
+PT-6    test_rb4_rready_low, test_seq_throughput (reset floors and caps)
 RW-1    test_rw1_older_read
 RW-2    test_rw2_held_read
 RW-3    test_rw3_late_data
@@ -613,7 +684,7 @@ the coverage database.
 Status
 ======
 
-The test lists hold 77 top-level tests, run 128 times on fixed seeds. Every
+The test lists hold 80 top-level tests, run 134 times on fixed seeds. Every
 test that fails is listed with its reason in the known issues, and the
 unit benches under ``make test`` are:
 
