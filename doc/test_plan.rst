@@ -98,8 +98,14 @@ test_read_latency            unloaded reads with ``rd_lat`` 10 and the reset ``C
                              first R printed and at most the latency table's totals (32 and 28), RD to
                              first R at most its figure (21), degraded at most 2 cycles above healthy
                              in both cases.
-test_kill_channel            random traffic, one channel killed mid-run by garbage data and in a
-                             second run by a stuck alert. No error response.
+test_kill_channel            random traffic, one channel killed mid-run by firmware. No error
+                             response. Before the traffic and
+                             after the kill, the mean AR to first R time of the same 16 unloaded
+                             reads, degraded at most 2 cycles above healthy, and sequential read
+                             utilization degraded within 2% of healthy. One uncounted read of each
+                             group comes first, so neither group is in write mode, and each read is
+                             sent ``RFC1 + 32`` cycles after a refresh of its rank, so none meets a
+                             refresh.
 test_kill_throughput         saturated reads, one channel killed by firmware as garbage and in a
                              second run by a stuck alert. Throughput within 2% and unloaded read
                              latency within 2 cycles of the healthy run, both printed.
@@ -349,49 +355,56 @@ with n = 32 and no rebuild, the bound comes to about 900 cycles.
 Data-bus cycle account
 ----------------------
 
+Data-bus utilization is the number of bursts on the PHY data ports of the
+first channel in service, read and write counted apart, over the cycles of
+the window. A cycle can carry read data and write data on the ports at once,
+because ``rd_lat`` and ``wrdata_lat`` differ, while the DRAM moves the two
+bursts over its data bus in different cycles, so such a cycle counts two.
+
 The throughput tests (test_seq_throughput, test_random_closed_page,
 test_full_rate, test_kill_throughput, test_rebuild_share,
 test_rebuild_share_mix and test_rb2_full_rate_rebuild) print an account of
 every cycle of each measured window beside the figure, one line per group.
 The testbench builds it from the AXI ports and the PHY of the first channel
-in service. A host request waits in its group from its AR or AW handshake
-until the RD or WR of its line appears on that group's PHY, and a transfer
-that fails its shape or capacity check never waits. Each cycle falls in the
-first category that fits:
+in service. A burst is placed in the cycle of its RD or WR, because the
+command fixes its slot on the DRAM data bus. A host request waits in its
+group from its AR or AW handshake until the RD or WR of its line appears on
+that group's PHY, and a transfer that fails its shape or capacity check
+never waits. Each cycle falls in the first category that fits:
 
 ==================== ======================================================
 Category             Cycle
 ==================== ======================================================
-read bursts          Read data is on the PHY (``rddata_valid``).
-write bursts         Write data is on the PHY (``wrdata_en``) and no read data.
-no eligible request  No burst, and no host request waits in the group.
-refresh              No burst, and every waiting request is for a bank that a
-                     refresh has closed, which is the whole rank for REFab and
-                     RFMab and one bank per bank group for REFsb and RFMsb,
-                     counted from the command for tRFC1, tRFCsb, tRFM or
-                     tRFMsb.
-turnaround           No burst and not refresh, with requests waiting, in an idle
-                     run whose bursts before and after differ in direction or
-                     in rank.
-waiting on timing    Every other cycle without a burst. Requests wait, and the
-                     bursts on both sides of the idle run are of the same
-                     direction and rank, or no burst has ended the run when
-                     the window closes.
+read bursts          A RD is on the PHY.
+write bursts         A WR is on the PHY.
+no eligible request  No RD or WR, and no host request waits in the group.
+refresh              No RD or WR, and every waiting request is for a bank
+                     that a refresh has closed, which is the whole rank for
+                     REFab and RFMab and one bank per bank group for REFsb
+                     and RFMsb, counted from the command for tRFC1, tRFCsb,
+                     tRFM or tRFMsb.
+turnaround           No RD or WR and not refresh, with requests waiting, in
+                     an idle run whose bursts before and after differ in
+                     direction or in rank.
+waiting on timing    Every other cycle without a RD or WR. Requests wait,
+                     and the bursts on both sides of the idle run are of the
+                     same direction and rank, or no burst has ended the run
+                     when the window closes.
 ==================== ======================================================
 
 The six add up to the cycles of the window, and a test whose account does
-not add up fails. Maintenance steps cannot be seen at the ports, so a cycle
-in which only a walk or scrub step waits counts as no eligible request. RDs
-and WRs that match no waiting host request are counted apart, as maintenance
-commands. A maintenance RD of a line that a host read also waits for ends
-that host read's wait, which can only move cycles from waiting on timing to
-no eligible request.
+not add up fails. The bursts of the account and those of the utilization
+figure differ only by the few that cross a window edge. Maintenance steps
+cannot be seen at the ports, so a cycle in which only a walk or scrub step
+waits counts as no eligible request. RDs and WRs that match no waiting host
+request are counted apart, as maintenance commands. A maintenance RD of a
+line that a host read also waits for ends that host read's wait, which can
+only move cycles from waiting on timing to no eligible request.
 
-The rebuild-share tests and test_rb2_full_rate_rebuild also print the write
-batches of the window. A batch is a run of write bursts between read bursts,
-so each batch costs one turnaround pair. They give the number of batches,
-their mean and longest length in bursts, the turnaround pairs per 1,000
-cycles and the data-bus use while walking.
+Every account comes with the write batches of its window. A batch is a run
+of write bursts between read bursts, so each batch costs one turnaround
+pair. The tests give the number of batches, their mean and longest length in
+bursts, the turnaround pairs per 1,000 cycles and the data-bus use.
 
 Use case 6: alert retry is exact
 --------------------------------

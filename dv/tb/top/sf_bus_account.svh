@@ -19,13 +19,10 @@ class sf_bus_account;
   // Host requests from AXI acceptance to their RD or WR on the PHY, by group and DRAM address
   sf_axi_txn reads[bit [DramAddrWidth:0]][$];
   sf_axi_txn writes[bit [DramAddrWidth:0]][$];
+  int        early[bit [DramAddrWidth:0]];
   int        waiting[2];
   int        waiting_rank[2][4];
   int        waiting_bank[2][4][4];
-
-  // Rank of the burst due on the data bus in a cycle, from the RD or WR that sent it
-  int        read_due[2][longint];
-  int        write_due[2][longint];
 
   // Refresh under way per group and rank: end cycle, and the bank index of a same-bank one
   longint    refresh_start[2][4];
@@ -91,11 +88,10 @@ class sf_bus_account;
   function void flush();
     reads.delete();
     writes.delete();
+    early.delete();
     foreach (waiting[g]) waiting[g] = 0;
     foreach (waiting_rank[g, r]) waiting_rank[g][r] = 0;
     foreach (waiting_bank[g, r, b]) waiting_bank[g][r][b] = 0;
-    foreach (read_due[g]) read_due[g].delete();
-    foreach (write_due[g]) write_due[g].delete();
     foreach (refresh_end[g, r]) refresh_end[g][r] = -1;
     foreach (last_dir[g]) last_dir[g] = -1;
     foreach (pending[g]) pending[g] = 0;
@@ -120,11 +116,13 @@ class sf_bus_account;
     count_waiting(t, 1);
   endfunction
 
-  // A response ends the wait of a request whose command the account has not matched
+  // A response ends the wait of a request whose command the account has not matched. That
+  // happens when two reads of a line issue out of order, so the other read's RD is still due.
   function void answered(sf_axi_txn t);
     bit [DramAddrWidth:0] k;
     if (!t.bus_waiting) return;
     k = key(t.group, t.dram);
+    if (!t.write) early[k] = early.exists(k) ? early[k] + 1 : 1;
     if (t.write && writes.exists(k)) begin
       foreach (writes[k][i]) if (writes[k][i] == t) begin writes[k].delete(i); break; end
     end
@@ -145,6 +143,10 @@ class sf_bus_account;
       t = writes[k].pop_front();
       if (writes[k].size() == 0) writes.delete(k);
     end else begin
+      if ((!reads.exists(k) || reads[k].size() == 0) && early.exists(k)) begin
+        if (--early[k] == 0) early.delete(k);
+        return 1;
+      end
       if (!reads.exists(k) || reads[k].size() == 0) return 0;
       t = reads[k].pop_front();
       if (reads[k].size() == 0) reads.delete(k);
@@ -174,7 +176,7 @@ class sf_bus_account;
 
   local function void burst(int g, int dir, int rank);
     bit changed;
-    changed = (last_dir[g] >= 0) && (dir != last_dir[g] || (rank >= 0 && last_rank[g] >= 0 && rank != last_rank[g]));
+    changed = (last_dir[g] >= 0) && (dir != last_dir[g] || rank != last_rank[g]);
     count[g][changed ? BUS_TURN : BUS_TIMING] += pending[g];
     pending[g] = 0;
     count[g][dir == 0 ? BUS_READ : BUS_WRITE]++;
@@ -189,8 +191,8 @@ class sf_bus_account;
       batch_bursts[g]++;
       if (batch_now[g] > batch_max[g]) batch_max[g] = batch_now[g];
     end
-    last_dir[g] = dir;
-    if (rank >= 0) last_rank[g] = rank;
+    last_dir[g]  = dir;
+    last_rank[g] = rank;
   endfunction
 
   // One cycle, sampled just after the rising edge when this cycle's commands are on the PHY
@@ -200,8 +202,6 @@ class sf_bus_account;
     phy_row_t    row;
     phy_col_t    col;
     dram_addr_t  addr;
-    int          rank;
-    bit          busy;
     now = env.now();
     c   = reference_channel();
     cycles++;
@@ -219,7 +219,10 @@ class sf_bus_account;
         default: ;
       endcase
 
-      // Column commands end a host request's wait and schedule their burst
+      // A RD or WR ends a host request's wait and fixes the cycle of its burst on the DRAM
+      // data bus. The bursts are counted here and not at the PHY data ports, because rd_lat and
+      // wrdata_lat differ, so read and write data can be on the ports in the same cycle while
+      // the DRAM sends them in different ones.
       if (col.op == COL_RD || col.op == COL_WR) begin
         addr      = '0;
         addr.rank = col.rank;
@@ -227,29 +230,13 @@ class sf_bus_account;
         addr.bank = col.bank;
         addr.col  = col.col;
         addr.row  = RowWidth'(env.phy[c].dimm[g].bank_row[col.rank][col.bg][col.bank]);
-        if (col.op == COL_RD) begin
-          if (!command_seen(0, 1'(g), addr)) other_rd[g]++;
-          read_due[g][now + longint'(env.dcfg.rd_lat[c])] = int'(col.rank);
-        end else begin
-          if (!command_seen(1, 1'(g), addr)) other_wr[g]++;
-          write_due[g][now + longint'(env.dcfg.wrdata_lat)] = int'(col.rank);
+        if (!command_seen(col.op == COL_WR, 1'(g), addr)) begin
+          if (col.op == COL_WR) other_wr[g]++;
+          else other_rd[g]++;
         end
+        burst(g, (col.op == COL_WR) ? 1 : 0, int'(col.rank));
+        continue;
       end
-
-      // The data bus in this cycle
-      busy = 1;
-      if (env.phy_vif[c].rddata_valid[g]) begin
-        rank = read_due[g].exists(now) ? read_due[g][now] : -1;
-        burst(g, 0, rank);
-      end else if (env.phy_vif[c].wrdata_en[g]) begin
-        rank = write_due[g].exists(now) ? write_due[g][now] : -1;
-        burst(g, 1, rank);
-      end else begin
-        busy = 0;
-      end
-      if (read_due[g].exists(now)) read_due[g].delete(now);
-      if (write_due[g].exists(now)) write_due[g].delete(now);
-      if (busy) continue;
       if (waiting[g] == 0) count[g][BUS_NONE]++;
       else if (refresh_only(g, now)) count[g][BUS_REFRESH]++;
       else pending[g]++;

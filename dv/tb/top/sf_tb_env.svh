@@ -162,7 +162,9 @@ class sf_tb_env;
     c = 0;
     while (c < 4 && killed[c]) c++;
     for (int g = 0; g < 2; g++) begin
-      if (phy_vif[c].rddata_valid[g] || phy_vif[c].wrdata_en[g]) bus_busy[g]++;
+      // Read and write data can be on the PHY in the same cycle, because rd_lat and wrdata_lat
+      // differ, while the DRAM data bus moves them in different cycles, so each burst counts
+      bus_busy[g] += int'(phy_vif[c].rddata_valid[g]) + int'(phy_vif[c].wrdata_en[g]);
       row = phy_vif[c].row[g];
       col = phy_vif[c].col[g];
       row_ops[g][int'(row.op)]++;

@@ -126,8 +126,8 @@ virtual class sf_test_base;
 
   // Unloaded read latency (AR handshake to first R beat) and the data-bus utilization of a
   // sequential read stream over lines base to base + count - 1, which must hold data. Each of
-  // the 16 reads goes out at the same point after a refresh of its rank, so that the healthy
-  // and the degraded run see the same refresh state.
+  // the 16 reads goes out at the same point after a refresh of its rank, with the groups in read
+  // mode, so that the healthy and the degraded run see the same state.
   task measure_reads(bit [39:0] base, int count, output real latency, output real utilization);
     sf_axi_txn  read;
     longint     total;
@@ -135,6 +135,13 @@ virtual class sf_test_base;
     bit         group;
     dram_addr_t addr;
     total = 0;
+
+    // One read of each group first, not counted, so that neither group is still in write mode
+    for (int g = 0; g < 2; g++) begin
+      read = env.read_line(0, base + 40'(count - 1 - g), 8'h31);
+      env.wait_done(read);
+    end
+
     for (int i = 0; i < 16; i++) begin
       line = base + 40'(i * 37 % count);
       env.map.decode(line, group, addr);

@@ -725,6 +725,7 @@ class test_kill_throughput extends sf_alert_test_base;
     env.wait_cycles(Window);
     lines_per_cycle = real'(reads_done() - done_before) / real'(Window);
     env.bus.report(phase);
+    env.bus.report_batches(phase);
     stop_feed = 1;
     env.drain(100000);
   endtask

@@ -82,7 +82,10 @@ virtual class sf_param_test_base extends sf_test_base;
     env.wait_cycles(span);
     util[0] = env.utilization(0);
     util[1] = env.utilization(1);
-    if (what != "") env.bus.report(what);
+    if (what != "") begin
+      env.bus.report(what);
+      env.bus.report_batches(what);
+    end
   endtask
 
   function string percent(real value);

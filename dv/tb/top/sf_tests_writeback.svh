@@ -232,6 +232,13 @@ class test_pt3_walk_tail extends sf_rebuild_test_base;
     end
   endfunction
 
+  function string hosts();
+    string text;
+    if (readers) text = "reading only";
+    else text = "idle";
+    return text;
+  endfunction
+
   // Whole walk at SHARE 64: group_lines() / 0.25 cycles, with twice that as the limit
   task walk_to_end(int victim);
     longint limit;
@@ -242,7 +249,7 @@ class test_pt3_walk_tail extends sf_rebuild_test_base;
     walk_start = env.now();
     wait_end(int'(limit), "whole walk", 4096);
     $display("PT-3 whole walk with the hosts %s: %0d lines per group in %0d cycles from the join (%0.4f lines per cycle), limit %0d",
-             readers ? "reading only" : "idle", group_lines(), end_time - walk_start,
+             hosts(), group_lines(), end_time - walk_start,
              real'(group_lines()) / real'(end_time - walk_start), limit);
     if (readers) begin
       stop_traffic = 1;
@@ -354,7 +361,7 @@ class test_pt3_walk_tail extends sf_rebuild_test_base;
     counting = 0;
     env.fw.read_walk(pos);
     $display("PT-3 walk tail with the hosts %s: SHARE 0 after %0d cycles of walking; %0d and %0d walk reads sent, watermarks at %0d and %0d, %s",
-             readers ? "reading only" : "idle", walk_time, walk_reads[0], walk_reads[1], walk_index(pos[0]),
+             hosts(), walk_time, walk_reads[0], walk_reads[1], walk_index(pos[0]),
              walk_index(pos[1]), done ? $sformatf("passed every read line %0d cycles after SHARE 0", took) :
                                          $sformatf("not passed within %0d cycles", limit));
     if (!done)
