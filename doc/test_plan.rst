@@ -401,10 +401,11 @@ request are counted apart, as maintenance commands. A maintenance RD of a
 line that a host read also waits for ends that host read's wait, which can
 only move cycles from waiting on timing to no eligible request.
 
-Every account comes with the write batches of its window. A batch is a run
-of write bursts between read bursts, so each batch costs one turnaround
-pair. The tests give the number of batches, their mean and longest length in
-bursts, the turnaround pairs per 1,000 cycles and the data-bus use.
+Every account comes with the write batches that start in its window. A
+batch is a run of write bursts between read bursts, so each batch costs one
+turnaround pair. The tests give the number of batches, their mean and
+longest length in bursts, the turnaround pairs per 1,000 cycles and the
+data-bus use.
 
 Use case 6: alert retry is exact
 --------------------------------

@@ -177,7 +177,10 @@ test_reset_points                reset in mid-traffic, mid-retry, idle, mid-init
 The other tests of the lists are described in the test plan.
 
 The throughput tests print their figures and fail below the 85% target of
-the requirements. The channel-kill test fails when the degraded read latency
+the requirements. Data-bus utilization counts every burst on the PHY data
+ports of the first channel in service, read and write apart, and each figure
+comes with a cycle account of its window per group, whose categories the
+test plan defines. The channel-kill test fails when the degraded read latency
 is more than 2 cycles above the healthy one or the degraded utilization more
 than 2% below it.
 

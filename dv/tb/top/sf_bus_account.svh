@@ -43,6 +43,7 @@ class sf_bus_account;
   int        batch_bursts[2];
   int        batch_max[2];
   int        batch_now[2];
+  bit        in_batch[2];
   int        other_rd[2];
   int        other_wr[2];
 
@@ -79,6 +80,7 @@ class sf_bus_account;
       batch_bursts[g] = 0;
       batch_max[g]    = 0;
       batch_now[g]    = 0;
+      in_batch[g]     = 0;
       other_rd[g]     = 0;
       other_wr[g]     = 0;
     end
@@ -181,15 +183,18 @@ class sf_bus_account;
     pending[g] = 0;
     count[g][dir == 0 ? BUS_READ : BUS_WRITE]++;
 
-    // Write phases between read phases
+    // Write phases between read phases, those that start in the window
     if (dir == 1) begin
       if (last_dir[g] != 1) begin
         batches[g]++;
         batch_now[g] = 0;
+        in_batch[g]  = 1;
       end
-      batch_now[g]++;
-      batch_bursts[g]++;
-      if (batch_now[g] > batch_max[g]) batch_max[g] = batch_now[g];
+      if (in_batch[g]) begin
+        batch_now[g]++;
+        batch_bursts[g]++;
+        if (batch_now[g] > batch_max[g]) batch_max[g] = batch_now[g];
+      end
     end
     last_dir[g]  = dir;
     last_rank[g] = rank;
