@@ -99,13 +99,12 @@ test_read_latency            unloaded reads with ``rd_lat`` 10 and the reset ``C
                              first R at most its figure (21), degraded at most 2 cycles above healthy
                              in both cases.
 test_kill_channel            random traffic, one channel killed mid-run by firmware. No error
-                             response. Before the traffic and
-                             after the kill, the mean AR to first R time of the same 16 unloaded
-                             reads, degraded at most 2 cycles above healthy, and sequential read
-                             utilization degraded within 2% of healthy. One uncounted read of each
-                             group comes first, so neither group is in write mode, and each read is
-                             sent ``RFC1 + 32`` cycles after a refresh of its rank, so none meets a
-                             refresh.
+                             response. Before the traffic and after the kill, the mean AR to first
+                             R time of the same 16 unloaded reads, degraded at most 2 cycles above
+                             healthy, and sequential read utilization degraded within 2% of
+                             healthy. One uncounted read of each group comes first, so neither
+                             group is in write mode, and each read is sent ``RFC1 + 32`` cycles
+                             after a refresh of its rank, so none meets a refresh.
 test_kill_throughput         saturated reads, one channel killed by firmware as garbage and in a
                              second run by a stuck alert. Throughput within 2% and unloaded read
                              latency within 2 cycles of the healthy run, both printed.
@@ -151,8 +150,8 @@ test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data b
 test_rebuild_share_mix       test_rebuild_share at SHARE 64 with the hosts issuing reads and writes
                              half and half, with the same checks.
 test_pt2_walk_writeback      test_rb3_writeback_batch at SHARE 64 with host writes sent 0 to 399
-                             cycles after the walk read, so they meet write-backs waiting in the
-                             maintenance table, taking their write entry, queued and issued. The
+                             cycles after the walk read, so they meet write-backs waiting for their
+                             batch, taking their write entry, queued and issued. The
                              outcomes are printed by delay, and every walk line reads back its
                              newest host data.
 test_pt2_scrub_writeback     the same sweep behind patrol scrub (INTERVAL 4) over 384 written lines
