@@ -162,6 +162,7 @@ TCL
 # outputs, a RAM word or the payload beside a valid, may stay unknown until they are written.
 declare -A data_outputs=(
   [sf_csr]="init_rd_data_o"
+  [sf_ecc_dec]="data_o"
   [sf_issue]="rd_retire_o wr_retire_o col_requeue_o player_retire_pos_o phy_wrdata_o"
 )
 gate_units="${PNR_GATE-$all_units}"
