@@ -151,11 +151,11 @@ or a report is missing.
 Layout
 ======
 
-``make pnr`` takes the block through the stock OpenROAD flow on ASAP7, from
-RTL to a routed and filled layout. The block is far above 40,000 cells, so
-every unit is its own flow run, and all runs share one config and
-``syn/sf_top.sdc``. ``PNR_UNIT`` lists the units (sf_rebuild, sf_csr and
-sf_refresh unless it is set), and each run writes to ``build/pnr/<unit>``.
+``make pnr`` takes units through the stock OpenROAD flow on ASAP7, from RTL
+to a routed and filled layout. The block is far above 40,000 cells, so every
+unit is its own flow run, and all runs share one config and
+``syn/sf_top.sdc``. ``PNR_UNIT`` lists the units (every unit in the size
+table below unless it is set), and each run writes to ``build/pnr/<unit>``.
 For example, ``make pnr PNR_UNIT=sf_csr NUM_CORES=3`` lays out the register
 block alone.
 
@@ -171,7 +171,84 @@ Libraries             RVT NLDM, slow (``WC``) for mapping and repair, slow and
                       fast (``WC BC``) for timing
 Macros                fakeregfile 64x64 and 128x64, fakeram 256x64, halo 2 um
 Floorplan             45% core utilization, placement density 0.60
+Hold repair           to a margin of 20 ps (``HOLD_SLACK_MARGIN``)
+Unit sizes            top-level parameters (``VERILOG_TOP_PARAMS``) from the
+                      size table in ``syn/run_pnr.sh``
 ===================== ==========================================================
+
+Unit sizes
+----------
+
+The small units are laid out at full size. The larger ones are laid out
+with their queue, buffer and replay depths reduced, so that a run stays near
+or below 40,000 cells. The depths are parameters of sf_top and of each unit
+that uses them. Their defaults are the product's values, so the shipped
+build is unchanged, and only the layout's size table overrides them. sf_ecc
+has no depth to reduce, because its size is the five decoders of the data
+path, and it is laid out as the decoder of one channel (``sf_ecc_dec``).
+
+============ ============================================== =============
+Unit         Size in the layout                             Cells after
+                                                            synthesis
+============ ============================================== =============
+sf_csr       full                                           7,558
+sf_rebuild   full                                           7,260 routed
+sf_refresh   full                                           26,854
+sf_ecc_dec   one channel's decoder, ``Channel`` 0           25,483
+sf_issue     ``ReplayEntries`` 16 (64)                      36,542
+sf_align     ``RecordDepth`` 16 (64)                        27,457
+sf_raim      full, no depth to reduce                       not counted
+sf_ras       ``LogDepth`` 8 (32)                            104,512
+sf_host      ``ReadTableDepth`` 8 (128), ``AwFifoDepth`` 8  not counted
+             (64), ``ReturnBufferDepth`` 64 (128),
+             ``WriteBufferDepth`` 64 (64)
+sf_sched     not parameterized                              not built
+============ ============================================== =============
+
+The product's values are in parentheses. The cell counts are those of the
+flow's synthesis step (``PNR_TARGET=synth``), which stops after mapping and
+gives the count in a few minutes. They are before placement, so buffers and
+hold cells add to them. sf_align keeps its 50 fakeregfile macros at 16
+records, because a tile is at least 64 words deep.
+
+The depth parameters of sf_top are listed below with the units that take
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - sf_top parameter
+     - Default
+     - Sizes
+   * - ``ReadTableDepth``
+     - ``PortReadDepth``
+     - read table of each port (sf_host)
+   * - ``AwFifoDepth``
+     - ``PortWriteDepth``
+     - AW FIFO of each port (sf_host)
+   * - ``ReturnBufferDepth``
+     - ``RrbDepth``
+     - read return buffer of each group (sf_host)
+   * - ``WriteBufferDepth``
+     - ``WdbDepth``
+     - write data buffer of each group (sf_host)
+   * - ``ReplayEntries``
+     - ``ReplayDepth``
+     - replay buffer (sf_issue)
+   * - ``AlignRecordDepth``
+     - ``AlignDepth``
+     - expected-read records (sf_align)
+   * - ``ErrorLogEntries``
+     - ``ErrorLogDepth``
+     - error log (sf_ras)
+
+Index fields in the shared types keep their full width at a reduced depth,
+so the units still connect to each other, and a reduced unit uses only the
+low indices. The replay buffer, the aligner records and the error log wrap
+their pointers at the depth, which must be a power of two. A reduced
+sf_top is not a working block, because the reset values of the return-slot
+floors and caps assume 128 return slots, and it is built for layout only.
 
 Constraints
 -----------
@@ -180,8 +257,9 @@ The clock is the one synthesis uses, 2500 ps with 50 ps of uncertainty for
 setup and 20 ps for hold. A hold check compares two events of the same
 edge, so cycle jitter drops out of it. With 50 ps on hold as well, the hold
 repair of sf_csr ran into its buffer limit and the routed sf_rebuild missed
-hold by 2 ps at the fast corner. The layout runs set ``SF_LAYOUT``, and the SDC then changes
-the port budgets and times the reset.
+hold by 2 ps at the fast corner. The layout runs set ``SF_LAYOUT``, and the
+SDC then changes the port budgets and times the reset. Every port except
+``clk_i`` has its own maximum and minimum delay.
 
 =========================== ======== ======== ======== ========
 Ports                       Synthesis         Layout
@@ -206,6 +284,12 @@ time its recovery and removal like any other input once the flow has
 buffered it. The synthesis runs keep it as a false path because there it is
 one unbuffered net on every flop.
 
+The flow repairs hold on global-route parasitics, which the detailed routes
+then move by a few picoseconds. In the first routed sf_csr the data inputs
+of the init-list RAM lost up to 14 ps at the fast corner and missed hold by
+13.9 ps, so the flow now repairs hold to +20 ps. The sign-off check itself
+still asks for zero.
+
 Sign-off figures
 ----------------
 
@@ -213,16 +297,31 @@ After the flow the script loads ``6_final.odb`` with the extracted
 parasitics (``6_final.spef``) and reports setup and hold at each corner
 into ``signoff/``. It also counts nets that connect two or more pins but
 have no wire. ``syn/pnr_summary.py`` then prints ``build/pnr/summary.txt``
-and marks a unit as failing when a net is open, the detailed router left a
-DRC violation (``5_route_drc.rpt``), or any endpoint has negative setup or
-hold slack at either corner. ``make pnr`` exits non-zero in that case.
+and marks a unit as failing when a net is open, the detailed router's last
+iteration left a DRC violation (``5_2_route.log``), any endpoint has
+negative setup or hold slack at either corner, or the reset check below
+found an unknown output. It also fails a unit whose report is missing or
+empty, or holds a line it cannot parse. ``make pnr`` exits non-zero in
+either case.
 
-The routed netlist of every unit named in ``PNR_GATE`` (sf_rebuild unless
+The routed netlist of every unit named in ``PNR_GATE`` (every unit unless
 it is set) also goes through ``syn/gate_reset.py``. The check simulates
-``6_final.v`` in Icarus with the platform's RVT cell models, so every flop
+``6_final.v`` in Icarus with the platform's RVT cell models and our own
+models of the fake RAMs (``syn/models``), so every flop and every RAM word
 starts at X. All inputs are held at zero, ``rst_ni`` is low for 8 cycles,
-and for the 32 cycles after it rises every output must be 0 or 1. Units
-with macros are left out because the fake RAMs have no simulation model.
+and for the 32 cycles after it rises every control output must be 0 or 1.
+Data outputs may stay unknown, and ``syn/run_pnr.sh`` names them per unit:
+a RAM word (``init_rd_data_o`` of sf_csr), the corrected burst of the
+decoder (``data_o`` of sf_ecc_dec), or the payload beside a valid that is
+low after reset (the retire, requeue and write-data outputs of sf_issue).
+
+The RAM models follow the macros' pins and Liberty timing. Read data is
+registered on the clock edge, a read of the word written on the same edge
+returns the old word, the fakeregfile write takes a bit mask, and a write
+with an unknown enable or address makes every word it may hit unknown. We
+compared them with the behavioural RAM wrappers in Icarus over 20,000
+random cycles for a 100-bit RAM tiled from each fakeregfile and a 64-bit
+fakeram, with no mismatch.
 
 Layout results
 --------------
@@ -232,34 +331,47 @@ the unit in the first column and ``NUM_CORES=3``. Slack is in picoseconds,
 hold slack is the worst one, cells exclude tap and filler cells, and area
 is the standard-cell area. The run time was taken on a shared machine.
 
-========== ===== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
-Unit       Cells Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
-                        (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
-========== ===== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
-sf_rebuild 7,260 0      876   51.1 0     0   337.5  0      16.2  596.8  0      18.3  40    2.9
-========== ===== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
+                         (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
+========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+sf_csr     10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
+sf_rebuild 7,260  0      876   51.1 0     0   337.5  0      16.2  596.8  0      18.3  40    2.9
+========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+
+sf_csr is routed with no open net and no DRC violation and meets setup and
+hold at both corners. Its routed netlist passes the reset check with the
+fakeram model, every control output known on each of the 32 cycles after
+reset. The run resumed the first one after placement, so its time covers
+clock tree synthesis, routing and sign-off only. The first run took 55
+minutes and 4.1 GB, and with hold repaired to zero it missed hold at the
+fast corner by up to 13.9 ps on 64 data inputs of the init-list RAM. Both
+runs passed the reset check.
 
 sf_rebuild is routed with no open net and no DRC violation and meets setup
 and hold at both corners. Its routed netlist passes the reset check, with
-every output known on each of the 32 cycles after reset. An earlier run
-with 50 ps of hold uncertainty missed hold at the fast corner by up to
-2.0 ps on 50 endpoints, flops that feed back to themselves through two
-gates, because the flow repairs hold on global-route parasitics and the
-detailed routes moved those paths by a few picoseconds.
-
-sf_csr (8,641 cells and one fakeram 256x64 after synthesis) has been run
-with 50 ps of hold uncertainty through clock tree synthesis and global
-routing only, where the hold repair added 1,268 buffers.
+every output known on each of the 32 cycles after reset. Its row comes from
+a run before hold was repaired to a margin. An earlier run with 50 ps of
+hold uncertainty missed hold at the fast corner by up to 2.0 ps on 50
+endpoints, flops that feed back to themselves through two gates.
 
 Not run
 -------
 
-* Detailed routing and sign-off of sf_csr.
-* sf_refresh (31,000 cells) and every unit above 40,000 cells: sf_raim,
-  sf_align, sf_issue, both sf_ecc groups, sf_ras, sf_host and sf_sched.
-* A reduced-size layout of the large units. Their queue depths and widths
-  are package constants rather than parameters, so no smaller variant of
-  them can be built yet.
-* A top-level test on the synthesized netlist. The linked block has about
-  4.1 million cells, far more than Icarus can simulate in useful time, so
-  the gate-level check covers one routed unit only.
+* sf_refresh, sf_ecc_dec, and sf_issue and sf_align at their reduced
+  sizes. Their sizes were counted, but no layout of them was run.
+* sf_raim at full size, 58,938 cells after ``make synth``. It has no depth
+  to reduce, and its submodules other than the pipeline are combinational,
+  so it can't be taken as smaller clocked units.
+* sf_ras, 104,512 cells after synthesis with 8 error log entries. Its
+  size is in the per-device state (buckets and counts of 400 devices),
+  which holds 12,877 of its 16,609 flops. The device count is the product
+  of ranks, channels and devices, not a depth.
+* sf_host. At any depth it keeps the line-wide data paths of four ports and
+  128 fakeregfile tiles of its two buffers per group, far above 40,000
+  cells.
+* sf_sched. Its depths are package constants used throughout the
+  scheduler, and they are not parameters yet.
+* A reduced sf_top as one netlist at gate level. It needs a reduced
+  scheduler, and the linked block at full size has about 4.1 million cells,
+  far more than Icarus can simulate in useful time.
