@@ -199,7 +199,7 @@ sf_issue     ``ReplayEntries`` 16 (64)                      36,542
 sf_align     ``RecordDepth`` 16 (64)                        27,457
 sf_raim      full, no depth to reduce                       not counted
 sf_ras       ``LogDepth`` 8 (32)                            104,512
-sf_host      ``ReadTableDepth`` 8 (128), ``AwFifoDepth`` 8  not counted
+sf_host      ``ReadTableDepth`` 8 (128), ``AwFifoDepth`` 8  314,451
              (64), ``ReturnBufferDepth`` 64 (128),
              ``WriteBufferDepth`` 64 (64)
 sf_sched     not parameterized                              not built
@@ -367,9 +367,8 @@ Not run
   size is in the per-device state (buckets and counts of 400 devices),
   which holds 12,877 of its 16,609 flops. The device count is the product
   of ranks, channels and devices, not a depth.
-* sf_host. At any depth it keeps the line-wide data paths of four ports and
-  128 fakeregfile tiles of its two buffers per group, far above 40,000
-  cells.
+* sf_host, 314,451 cells after synthesis at the reduced depths in the
+  size table, with 128 fakeregfile tiles in its two buffers per group.
 * sf_sched. Its depths are package constants used throughout the
   scheduler, and they are not parameters yet.
 * A reduced sf_top as one netlist at gate level. It needs a reduced
