@@ -368,7 +368,10 @@ Not run
   which holds 12,877 of its 16,609 flops. The device count is the product
   of ranks, channels and devices, not a depth.
 * sf_host, 314,451 cells after synthesis at the reduced depths in the
-  size table, with 128 fakeregfile tiles in its two buffers per group.
+  size table, with 128 fakeregfile tiles in its two buffers per group. Its
+  size is in the line-wide registers of the four ports (the R output stages
+  and the staged W lines), which hold 41,388 of its 48,729 flops and do not
+  depend on a depth.
 * sf_sched. Its depths are package constants used throughout the
   scheduler, and they are not parameters yet.
 * A reduced sf_top as one netlist at gate level. It needs a reduced
