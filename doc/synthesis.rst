@@ -192,7 +192,7 @@ Unit         Size in the layout                             Cells after
                                                             synthesis
 ============ ============================================== =============
 sf_csr       full                                           7,558
-sf_rebuild   full                                           7,260 routed
+sf_rebuild   full                                           10,083
 sf_refresh   full                                           26,854
 sf_ecc_dec   one channel's decoder, ``Channel`` 0           25,483
 sf_issue     ``ReplayEntries`` 16 (64)                      36,542
@@ -336,7 +336,7 @@ Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     
                          (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 sf_csr     10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
-sf_rebuild 7,260  0      876   51.1 0     0   337.5  0      16.2  596.8  0      18.3  40    2.9
+sf_rebuild 11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
 sf_csr is routed with no open net and no DRC violation and meets setup and
@@ -350,10 +350,11 @@ runs passed the reset check.
 
 sf_rebuild is routed with no open net and no DRC violation and meets setup
 and hold at both corners. Its routed netlist passes the reset check, with
-every output known on each of the 32 cycles after reset. Its row comes from
-a run before hold was repaired to a margin. An earlier run with 50 ps of
-hold uncertainty missed hold at the fast corner by up to 2.0 ps on 50
-endpoints, flops that feed back to themselves through two gates.
+every output known on each of the 32 cycles after reset. Its worst setup
+path runs from ``player_rewind_i`` to ``init_rd_en_o``, through the unit
+within one cycle. The hold repair added 354 buffers. An earlier run with
+50 ps of hold uncertainty missed hold at the fast corner by up to 2.0 ps on
+50 endpoints, flops that feed back to themselves through two gates.
 
 Not run
 -------
