@@ -351,8 +351,8 @@ runs passed the reset check.
 sf_rebuild is routed with no open net and no DRC violation and meets setup
 and hold at both corners. Its routed netlist passes the reset check, with
 every output known on each of the 32 cycles after reset. Its worst setup
-path runs from ``player_rewind_i`` to ``init_rd_en_o``, through the unit
-within one cycle. The hold repair added 354 buffers. An earlier run with
+path is combinational from ``player_rewind_i`` to ``init_rd_en_o``, where
+the two port budgets take 1,600 ps of the cycle. The hold repair added 354 buffers. An earlier run with
 50 ps of hold uncertainty missed hold at the fast corner by up to 2.0 ps on
 50 endpoints, flops that feed back to themselves through two gates.
 
