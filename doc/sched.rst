@@ -459,7 +459,7 @@ In every cycle in which a step's data arrives and a write-back is due, it
 sends a host read of that step's line when the read port is ready and a
 return slot is free, so that the read and the write-back meet in the enqueue
 stage and the read must wait for the write-back's WR. It fails when it sent
-no such read (it sends 485 on its seed). The ``late_enable`` runs hold ``CTRL.ENABLE``
+no such read (it sends 586 on its seed). The ``late_enable`` runs hold ``CTRL.ENABLE``
 clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
 
@@ -468,11 +468,12 @@ other rows, with ``wr_hi_wm`` 60, ``wr_lo_wm`` 56, ``min_batch`` 4 and an age
 cap of 128 cycles. Every write batch then takes about eight writes from a full
 write queue while reads wait past the age cap. The run fails when a read
 phase ends with fewer than four minimum batches (16 reads) while a read that
-has waited more than 64 cycles past the age cap is still queued. The two
-``onebg`` runs send closed-page reads to bank group 3 only, with a REFI of 200
-cycles and ``postpone_max`` 1, so ACTs and RDs of that bank group follow each
-other at RRD_L and CCD_L and urgent refresh closes the rank right behind a
-RD. Seed 26 runs all-bank and seed 27 same-bank refresh. They fail unless
+has waited more than 64 cycles past the age cap is still queued. With the
+high-watermark turn that did not wait for over-age reads, 498 of its 515 read
+phases ended short. The two ``onebg`` runs send open-page reads to two rows
+of each bank of bank group 3 only, with a REFI of 300 cycles and
+``postpone_max`` 1, so ACTs and RDs of that bank group follow each other at
+RRD_L and CCD_L and urgent refresh closes the rank right behind a RD. Seed 26 runs all-bank and seed 27 same-bank refresh. They fail unless
 they saw ACT pairs at exactly RRD_L, RD pairs at exactly CCD_L and refresh
 closes within RTP plus two cycles of a RD to a bank they close.
 
@@ -510,14 +511,14 @@ so most batches start on the trickle rule and take only ``min_batch`` host
 writes, and each short batch costs a pair of turnarounds. Its limit remains
 the read port, which never has more than 32 lines between enqueue and R.
 
-The ``sparse`` runs checked 75 and 295 PDEs and 69 and 56 pulled-in REFs
+The ``sparse`` runs checked 75 and 296 PDEs and 69 and 56 pulled-in REFs
 against the requests of their ranks.
 
 In the throughput runs the longest wait from enqueue to issue was 278 to 504
 cycles against an age cap of 512. The random runs are overloaded on purpose
 (about two requests offered per cycle, and the hot lines pile up in a few
 banks), so their longest wait measures the backlog of the busiest bank rather
-than the age cap. It reached up to 13,115 cycles against age caps of 154 to
+than the age cap. It reached up to 8,029 cycles against age caps of 154 to
 1,001. In the runs with the thresholds set, the peak RAA count never passed
 ``raa_mmt`` and the peak row count never passed ``hot_threshold``, and most
 runs reached them.
