@@ -475,7 +475,10 @@ of each bank of bank group 3 only, with a REFI of 300 cycles and
 ``postpone_max`` 1, so ACTs and RDs of that bank group follow each other at
 RRD_L and CCD_L and urgent refresh closes the rank right behind a RD. Seed 26 runs all-bank and seed 27 same-bank refresh. They fail unless
 they saw ACT pairs at exactly RRD_L, RD pairs at exactly CCD_L and refresh
-closes within RTP plus two cycles of a RD to a bank they close.
+closes within RTP plus two cycles of a RD to a bank they close. With the bank
+masks of the hazard state held clear, ``onebg_26`` flags an ACT one cycle after
+another ACT of its bank group in cycle 4, and with the rank commands left
+unfiltered it flags a PREab two cycles after a RD against an RTP of four.
 
 All 27 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
