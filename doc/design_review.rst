@@ -382,9 +382,10 @@ a 50% share.
        pick cycle a decode of the winner's fields, and of every rank-level
        command, sets it, and each candidate looks up its own registered bank
        fields.
-     - test_random_params and test_row_hammer (zero DIMM timing violations),
-       sched_unit random runs. A directed sched_unit run of the three cases
-       is not written yet.
+     - sched_unit runs onebg_26 and onebg_27 (back-to-back ACTs at tRRD_L
+       and RDs at tCCD_L in one bank group, and refresh closes one cycle
+       after a RD, each run failing unless it reaches those cases),
+       test_random_params and test_row_hammer (zero DIMM timing violations)
    * - PT-2
      - A walk read of line L returns and its write-back waits outside the
        queue, where L is no longer in the conflict table. A host write to L

@@ -35,53 +35,12 @@ Not working as specified
        write-back batch and the turnaround pair, and 24 steps in flight do
        not cover that at a 50% share. Two attempts made (write-back batching, then the read-phase
        length under a full write stream).
-   * - Full-rate mix beside a rebuild (design review row RB-2)
-     - test_full_rate passes with 1.871 lines per cycle (93.5%) for the
-       unlimited mix and 1.712 (85.6%) with 32 reads per port at most.
-       test_rb2_full_rate_rebuild runs the second mix beside a rebuild at
-       SHARE 64 and moves 1.314 lines per cycle against 1.70, while the
-       walk makes 0.234 of its 0.250. The walk's reads and write-backs take
-       the bus share they are given, and the host side loses the
-       turnarounds around the write-back batches on top. Two attempts made.
-   * - Sequential mix throughput
-     - test_seq_throughput: sequential writes reach 100.0% and reads 97.3% of
-       the data bus, but two ports reading and two writing reach 81.6% per
-       group against 85%. Each group serves one reading port, which refills
-       the read queue only as fast as its R channel frees return slots, so
-       the reads run short of eligible entries late in each read phase and
-       the turnaround pairs take the rest. Read phases under a full write
-       stream now last as long as the write batch before them, which took
-       the mix from 74.8% to 81.6%. Two attempts made.
    * - Random closed-page lines, one rank
      - test_random_closed_page seed 1 reaches 84.8% of the activate bound
        against 85% (it reached 88.0% before write-back batching), and seeds
        2 and 3 (two and four ranks) pass. The seed draws reads only, so the
        loss is in the read side of the pick and not in the write batches.
        Not yet investigated.
-   * - Degraded read latency in test_kill_channel
-     - Seed 14 measures the mean of 16 single reads before and after a
-       channel kill and gets 41.1 and 43.2 cycles, 0.1 cycle over the
-       2-cycle limit. One read that meets a refresh moves that mean by about
-       2 cycles. test_read_latency and test_kill_throughput measure medians
-       and find the degraded latency equal to the healthy one. The seed
-       passes with the scheduler's read phase as it was before this release,
-       which ended at the high watermark after ``min_batch`` reads. That rule
-       left the sequential mix at 74.8% and the full-rate mix with 32 reads
-       per port at 70.3%, so the longer read phase was kept. Why it moves
-       this mean has not been looked into.
-   * - Read phase ended by the high watermark while reads are over age
-     - Found by reading ``sf_sched_mode``, not by a test. The high-watermark
-       turn from reads to writes waits for ``min_batch`` reads and for as
-       many reads as the last write batch, but not for the four minimum
-       batches that the Scheduler and refresh specification (section Modes
-       and page policy) gives a mode whose own side holds over-age requests.
-       When reads are over the age cap and the last write batch
-       was shorter than four minimum batches, the read phase can therefore
-       end early. The conforming rule adds the same patience term that the
-       other turns have. It changes the throughput figures, so it waits for
-       a scheduler change that measures test_seq_throughput, test_full_rate
-       and test_kill_channel again. No test shows the case.
-
 Limits of the design
 ====================
 
