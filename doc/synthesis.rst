@@ -327,7 +327,8 @@ Layout results
 --------------
 
 Every figure below was measured by ``make pnr`` with ``PNR_UNIT`` set to
-the unit in the first column and ``NUM_CORES=3``. Slack is in picoseconds,
+the unit in the first column and ``NUM_CORES=3`` unless the text says
+otherwise. Slack is in picoseconds,
 hold slack is the worst one, cells exclude tap and filler cells, and area
 is the standard-cell area. The run time was taken on a shared machine.
 
@@ -337,6 +338,7 @@ Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 sf_csr     10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
 sf_rebuild 11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
+sf_ecc_dec 27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      23.0  28    9.3
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
 sf_csr is routed with no open net and no DRC violation and meets setup and
@@ -356,11 +358,17 @@ the two port budgets take 1,600 ps of the cycle. The hold repair added 354 buffe
 50 ps of hold uncertainty missed hold at the fast corner by up to 2.0 ps on
 50 endpoints, flops that feed back to themselves through two gates.
 
+sf_ecc_dec, the decoder of channel 0 (``NUM_CORES=5``), is routed with no
+open net and no DRC violation and meets setup and hold at both corners. Its
+worst setup path runs from ``marks_i`` into the stage 1 registers. Its
+routed netlist passes the reset check, with ``status_o`` known on each of
+the 32 cycles after reset and the corrected burst ``data_o`` taken as data.
+
 Not run
 -------
 
-* sf_refresh, sf_ecc_dec, and sf_issue and sf_align at their reduced
-  sizes. Their sizes were counted, but no layout of them was run.
+* sf_refresh, and sf_issue and sf_align at their reduced sizes. Their
+  sizes were counted, but no layout of them was run.
 * sf_raim at full size, 58,938 cells after ``make synth``. It has no depth
   to reduce, and its submodules other than the pipeline are combinational,
   so it can't be taken as smaller clocked units.
