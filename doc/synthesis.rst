@@ -246,9 +246,9 @@ them.
 Index fields in the shared types keep their full width at a reduced depth,
 so the units still connect to each other, and a reduced unit uses only the
 low indices. The replay buffer, the aligner records and the error log wrap
-their pointers at the depth, which must be a power of two. A reduced
-sf_top is not a working block, because the reset values of the return-slot
-floors and caps assume 128 return slots, and it is built for layout only.
+their pointers at the depth, which must be a power of two. The reduced
+sizes are built for layout only, and no test runs a reduced unit or a
+reduced sf_top.
 
 Constraints
 -----------
