@@ -328,9 +328,9 @@ Layout results
 
 Every figure below was measured by ``make pnr`` with ``PNR_UNIT`` set to
 the unit in the first column and ``NUM_CORES=3`` unless the text says
-otherwise. Slack is in picoseconds,
-hold slack is the worst one, cells exclude tap and filler cells, and area
-is the standard-cell area. The run time was taken on a shared machine.
+otherwise. Slack is in picoseconds, hold slack is the worst one, cells
+exclude tap and filler cells, and area is the standard-cell area. The run
+time was taken on a shared machine.
 
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
@@ -344,19 +344,20 @@ sf_ecc_dec 27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      
 sf_csr is routed with no open net and no DRC violation and meets setup and
 hold at both corners. Its routed netlist passes the reset check with the
 fakeram model, every control output known on each of the 32 cycles after
-reset. The run resumed the first one after placement, so its time covers
-clock tree synthesis, routing and sign-off only. The first run took 55
-minutes and 4.1 GB, and with hold repaired to zero it missed hold at the
-fast corner by up to 13.9 ps on 64 data inputs of the init-list RAM. Both
-runs passed the reset check.
+reset. This second run started from the placement of the first, so its
+time covers clock tree synthesis, routing and sign-off only. The first run
+took 55 minutes and 4.1 GB, and with hold repaired to zero it missed hold
+at the fast corner by up to 13.9 ps on 64 data inputs of the init-list RAM
+(10,006 cells). Both runs passed the reset check.
 
 sf_rebuild is routed with no open net and no DRC violation and meets setup
 and hold at both corners. Its routed netlist passes the reset check, with
 every output known on each of the 32 cycles after reset. Its worst setup
 path is combinational from ``player_rewind_i`` to ``init_rd_en_o``, where
-the two port budgets take 1,600 ps of the cycle. The hold repair added 354 buffers. An earlier run with
-50 ps of hold uncertainty missed hold at the fast corner by up to 2.0 ps on
-50 endpoints, flops that feed back to themselves through two gates.
+the two port budgets take 1,600 ps of the cycle. The hold repair added 354
+buffers. An earlier run with 50 ps of hold uncertainty missed hold at the
+fast corner by up to 2.0 ps on 50 endpoints, flops that feed back to
+themselves through two gates.
 
 sf_ecc_dec, the decoder of channel 0 (``NUM_CORES=5``), is routed with no
 open net and no DRC violation and meets setup and hold at both corners. Its
@@ -369,7 +370,7 @@ Not run
 
 * sf_refresh, and sf_issue and sf_align at their reduced sizes. Their
   sizes were counted, but no layout of them was run.
-* sf_raim at full size, 58,938 cells after ``make synth``. It has no depth
+* sf_raim at full size, 58,938 cells after buffering in ``make synth``. It has no depth
   to reduce, and its submodules other than the pipeline are combinational,
   so it can't be taken as smaller clocked units.
 * sf_ras, 104,512 cells after synthesis with 8 error log entries. Its
