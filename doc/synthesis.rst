@@ -368,8 +368,8 @@ the 32 cycles after reset and the corrected burst ``data_o`` taken as data.
 Not run
 -------
 
-* sf_refresh, and sf_issue and sf_align at their reduced sizes. Their
-  sizes were counted, but no layout of them was run.
+* A complete layout of sf_refresh at full size, and layouts of sf_issue
+  and sf_align at their reduced sizes. Their sizes were counted.
 * sf_raim at full size, 58,938 cells after buffering in ``make synth``. It has no depth
   to reduce, and its submodules other than the pipeline are combinational,
   so it can't be taken as smaller clocked units.
