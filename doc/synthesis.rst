@@ -339,6 +339,7 @@ Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     
 sf_csr     10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
 sf_rebuild 11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
 sf_ecc_dec 27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      23.0  28    9.3
+sf_refresh 31,715 5      3,828 48.9 0     0   -47.3  -807.0 69.6  402.5  0      16.2  29    10.0
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
 sf_csr is routed with no open net and no DRC violation and meets setup and
@@ -365,11 +366,22 @@ worst setup path runs from ``marks_i`` into the stage 1 registers. Its
 routed netlist passes the reset check, with ``status_o`` known on each of
 the 32 cycles after reset and the corrected burst ``data_o`` taken as data.
 
+sf_refresh (``NUM_CORES=5``) is routed with no open net and no DRC
+violation and meets hold at both corners and setup at the fast corner, but
+misses setup at the slow corner by 47.3 ps on 24 bits of
+``refresh_req_o``. Each failing path is combinational through the unit,
+from ``refresh_cfg_i`` (``raa_imt``) through a 10-bit compare chain to the
+RFM request of ``refresh_req_o``, and takes 897 ps against the 850 ps that
+the two port budgets leave. In the block the threshold comes from a
+register in sf_csr, so the path really starts at a flop. The routed netlist
+passes the reset check with the five fakeregfile models, every output known
+on each of the 32 cycles after reset.
+
 Not run
 -------
 
-* A complete layout of sf_refresh at full size, and layouts of sf_issue
-  and sf_align at their reduced sizes. Their sizes were counted.
+* sf_issue and sf_align at their reduced sizes. Their sizes were
+  counted, but no layout of them was run.
 * sf_raim at full size, 58,938 cells after buffering in ``make synth``. It has no depth
   to reduce, and its submodules other than the pipeline are combinational,
   so it can't be taken as smaller clocked units.
