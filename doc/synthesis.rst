@@ -372,8 +372,9 @@ misses setup at the slow corner by 47.3 ps on 24 bits of
 ``refresh_req_o``. Each failing path is combinational through the unit,
 from ``refresh_cfg_i`` (``raa_imt``) through a 10-bit compare chain to the
 RFM request of ``refresh_req_o``, and takes 897 ps against the 850 ps that
-the two port budgets leave. In the block the threshold comes from a
-register in sf_csr, so the path really starts at a flop. The routed netlist
+the two port budgets leave. In the block the threshold is a register
+output of sf_csr and the request goes on into the scheduler, so the
+budgets stand for real logic on both sides. The routed netlist
 passes the reset check with the five fakeregfile models, every output known
 on each of the 32 cycles after reset.
 
