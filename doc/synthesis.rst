@@ -280,9 +280,9 @@ them.
 Index fields in the shared types keep their full width at a reduced depth,
 so the units still connect to each other, and a reduced unit uses only the
 low indices. The replay buffer, the aligner records and the error log wrap
-their pointers at the depth, which must be a power of two. A reduced
-sf_top is not a working block, because the reset values of the return-slot
-floors and caps assume 128 return slots, and it is built for layout only.
+their pointers at the depth, which must be a power of two. The reduced
+sizes are built for layout only, and no test runs a reduced unit or a
+reduced sf_top.
 
 Constraints
 -----------
@@ -361,9 +361,10 @@ Layout results
 --------------
 
 Every figure below was measured by ``make pnr`` with ``PNR_UNIT`` set to
-the unit in the first column and ``NUM_CORES=3``. Slack is in picoseconds,
-hold slack is the worst one, cells exclude tap and filler cells, and area
-is the standard-cell area. The run time was taken on a shared machine.
+the unit in the first column and ``NUM_CORES=3`` unless the text says
+otherwise. Slack is in picoseconds, hold slack is the worst one, cells
+exclude tap and filler cells, and area is the standard-cell area. The run
+time was taken on a shared machine.
 
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
@@ -371,31 +372,52 @@ Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 sf_csr     10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
 sf_rebuild 11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
+sf_ecc_dec 27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      23.0  28    9.3
+sf_refresh 31,715 5      3,828 48.9 0     0   -47.3  -807.0 69.6  402.5  0      16.2  29    10.0
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
 sf_csr is routed with no open net and no DRC violation and meets setup and
 hold at both corners. Its routed netlist passes the reset check with the
 fakeram model, every control output known on each of the 32 cycles after
-reset. The run resumed the first one after placement, so its time covers
-clock tree synthesis, routing and sign-off only. The first run took 55
-minutes and 4.1 GB, and with hold repaired to zero it missed hold at the
-fast corner by up to 13.9 ps on 64 data inputs of the init-list RAM. Both
-runs passed the reset check.
+reset. This second run started from the placement of the first, so its
+time covers clock tree synthesis, routing and sign-off only. The first run
+took 55 minutes and 4.1 GB, and with hold repaired to zero it missed hold
+at the fast corner by up to 13.9 ps on 64 data inputs of the init-list RAM
+(10,006 cells). Both runs passed the reset check.
 
 sf_rebuild is routed with no open net and no DRC violation and meets setup
 and hold at both corners. Its routed netlist passes the reset check, with
 every output known on each of the 32 cycles after reset. Its worst setup
 path is combinational from ``player_rewind_i`` to ``init_rd_en_o``, where
-the two port budgets take 1,600 ps of the cycle. The hold repair added 354 buffers. An earlier run with
-50 ps of hold uncertainty missed hold at the fast corner by up to 2.0 ps on
-50 endpoints, flops that feed back to themselves through two gates.
+the two port budgets take 1,600 ps of the cycle. The hold repair added 354
+buffers. An earlier run with 50 ps of hold uncertainty missed hold at the
+fast corner by up to 2.0 ps on 50 endpoints, flops that feed back to
+themselves through two gates.
+
+sf_ecc_dec, the decoder of channel 0 (``NUM_CORES=5``), is routed with no
+open net and no DRC violation and meets setup and hold at both corners. Its
+worst setup path runs from ``marks_i`` into the stage 1 registers. Its
+routed netlist passes the reset check, with ``status_o`` known on each of
+the 32 cycles after reset and the corrected burst ``data_o`` taken as data.
+
+sf_refresh (``NUM_CORES=5``) is routed with no open net and no DRC
+violation and meets hold at both corners and setup at the fast corner, but
+misses setup at the slow corner by 47.3 ps on 24 bits of
+``refresh_req_o``. Each failing path is combinational through the unit,
+from ``refresh_cfg_i`` (``raa_imt``) through a 10-bit compare chain to the
+RFM request of ``refresh_req_o``, and takes 897 ps against the 850 ps that
+the two port budgets leave. In the block the threshold is a register
+output of sf_csr and the request goes on into the scheduler, so the
+budgets stand for real logic on both sides. The routed netlist
+passes the reset check with the five fakeregfile models, every output known
+on each of the 32 cycles after reset.
 
 Not run
 -------
 
-* sf_refresh, sf_ecc_dec, and sf_issue and sf_align at their reduced
-  sizes. Their sizes were counted, but no layout of them was run.
-* sf_raim at full size, 58,938 cells after ``make synth``. It has no depth
+* sf_issue and sf_align at their reduced sizes. Their sizes were
+  counted, but no layout of them was run.
+* sf_raim at full size, 58,938 cells after buffering in ``make synth``. It has no depth
   to reduce, and its submodules other than the pipeline are combinational,
   so it can't be taken as smaller clocked units.
 * sf_ras, 104,512 cells after synthesis with 8 error log entries. Its
