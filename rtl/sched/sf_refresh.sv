@@ -34,21 +34,36 @@ module sf_refresh
   typedef logic signed [OwedWidth-1:0] owed_t;
   typedef logic [RaaWidth-1:0] raa_t;
 
+  // Settings are registered on entry, so no path runs from a settings port through the unit to
+  // the requests. A change reaches the counters one cycle later, which firmware never sees.
+  pop_cfg_t     pop_cfg_q;
+  refresh_cfg_t refresh_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_cfg_q     <= '0;
+      refresh_cfg_q <= '0;
+    end else begin
+      pop_cfg_q     <= pop_cfg_i;
+      refresh_cfg_q <= refresh_cfg_i;
+    end
+  end
+
   // REFsb per bank index in same-bank mode, so one interval owes one per bank index
   owed_t unit;
   owed_t postpone_limit;
   owed_t pullin_limit;
   logic [2:0] banks;
 
-  assign banks = 3'd1 << pop_cfg_i.bank_log2;
-  assign unit = refresh_cfg_i.same_bank ? owed_t'(banks) : owed_t'(1);
-  assign postpone_limit = refresh_cfg_i.same_bank ? owed_t'(refresh_cfg_i.postpone_max) <<< pop_cfg_i.bank_log2
-                                                  : owed_t'(refresh_cfg_i.postpone_max);
-  assign pullin_limit   = refresh_cfg_i.same_bank ? owed_t'(refresh_cfg_i.pullin_max) <<< pop_cfg_i.bank_log2
-                                                  : owed_t'(refresh_cfg_i.pullin_max);
+  assign banks = 3'd1 << pop_cfg_q.bank_log2;
+  assign unit = refresh_cfg_q.same_bank ? owed_t'(banks) : owed_t'(1);
+  assign postpone_limit = refresh_cfg_q.same_bank ? owed_t'(refresh_cfg_q.postpone_max) <<< pop_cfg_q.bank_log2
+                                                  : owed_t'(refresh_cfg_q.postpone_max);
+  assign pullin_limit   = refresh_cfg_q.same_bank ? owed_t'(refresh_cfg_q.pullin_max) <<< pop_cfg_q.bank_log2
+                                                  : owed_t'(refresh_cfg_q.pullin_max);
 
   logic [2:0] num_ranks;
-  assign num_ranks = 3'd1 << (32'(pop_cfg_i.two_dimms) + 32'(pop_cfg_i.two_ranks));
+  assign num_ranks = 3'd1 << (32'(pop_cfg_q.two_dimms) + 32'(pop_cfg_q.two_ranks));
 
   // Refresh starts with the first ENABLE after reset. Clearing ENABLE later only stops the host
   // ports, so the DIMMs keep getting their refreshes and RFMs.
@@ -212,10 +227,10 @@ module sf_refresh
           end
           cut = '0;
           if (covers(row_retire_i, r, k, ROW_REFAB, ROW_REFSB)) begin
-            cut = refresh_cfg_i.raa_ref_dec;
+            cut = refresh_cfg_q.raa_ref_dec;
           end
           if (covers(row_retire_i, r, k, ROW_RFMAB, ROW_RFMSB)) begin
-            cut = refresh_cfg_i.raa_imt;
+            cut = refresh_cfg_q.raa_imt;
           end
           raa_d[r][g][k] = (count > cut) ? count - cut : '0;
         end
@@ -255,7 +270,7 @@ module sf_refresh
   logic [NumFlatBanksRf-1:0]       rfm_clear;
   logic [NumFlatBanksRf-1:0]       hot;
 
-  assign window_size = 16'(refresh_cfg_i.window_refs) << pop_cfg_i.bank_log2;
+  assign window_size = 16'(refresh_cfg_q.window_refs) << pop_cfg_q.bank_log2;
 
   always_comb begin
     for (int unsigned r = 0; r < MaxRanks; r++) begin
@@ -272,7 +287,7 @@ module sf_refresh
       end
       sum               = window_units_q[r] + step;
 
-      window_end[r]     = refresh_cfg_i.window_refs != '0 && step != '0 && sum >= window_size;
+      window_end[r]     = refresh_cfg_q.window_refs != '0 && step != '0 && sum >= window_size;
       window_units_d[r] = window_end[r] ? sum - window_size : sum;
     end
   end
@@ -306,7 +321,7 @@ module sf_refresh
       .act_bank_i ({row_issue_i.rank, row_issue_i.bg, row_issue_i.bank}),
       .act_row_i  (row_issue_i.row),
       .clear_i    (rfm_clear | window_clear),
-      .threshold_i(refresh_cfg_i.hot_threshold),
+      .threshold_i(refresh_cfg_q.hot_threshold),
       .hot_o      (hot)
   );
 
@@ -349,8 +364,8 @@ module sf_refresh
           logic over_mmt;
           logic is_hot;
           idle_bank = flight_ab_q[r] == '0 && flight_sb_q[r][k] == '0;
-          over_imt  = refresh_cfg_i.raa_imt != '0 && raa_q[r][g][k] >= refresh_cfg_i.raa_imt;
-          over_mmt  = refresh_cfg_i.raa_mmt != '0 && raa_q[r][g][k] >= refresh_cfg_i.raa_mmt;
+          over_imt  = refresh_cfg_q.raa_imt != '0 && raa_q[r][g][k] >= refresh_cfg_q.raa_imt;
+          over_mmt  = refresh_cfg_q.raa_mmt != '0 && raa_q[r][g][k] >= refresh_cfg_q.raa_mmt;
           is_hot    = hot[(r * MaxBankGroups + unsigned'(g)) * MaxBanks + unsigned'(k)];
           if (idle_bank && (over_imt || is_hot)) begin
             rfm_found = 1'b1;
@@ -367,19 +382,19 @@ module sf_refresh
       refresh_req_o[r].ref_due       = active && owed_q[r] > 0;
       refresh_req_o[r].ref_urgent    = active && owed_q[r] > 0 && owed_q[r] + unit > postpone_limit;
       refresh_req_o[r].ref_pullin    = active && owed_q[r] <= 0 && owed_q[r] > -pullin_limit;
-      refresh_req_o[r].ref_same_bank = refresh_cfg_i.same_bank;
+      refresh_req_o[r].ref_same_bank = refresh_cfg_q.same_bank;
       refresh_req_o[r].ref_bank      = next_bank;
       refresh_req_o[r].rfm_due       = active && rfm_found;
       refresh_req_o[r].rfm_urgent    = active && rfm_hard;
-      refresh_req_o[r].rfm_same_bank = refresh_cfg_i.same_bank;
+      refresh_req_o[r].rfm_same_bank = refresh_cfg_q.same_bank;
       refresh_req_o[r].rfm_bg        = rfm_bg;
       refresh_req_o[r].rfm_bank      = rfm_bank;
       for (int unsigned g = 0; g < MaxBankGroups; g++) begin
         for (int unsigned k = 0; k < MaxBanks; k++) begin
           refresh_req_o[r].act_block[g][k] = flight_ab_q[r] != '0 || flight_sb_q[r][k] != '0
                                           || hot[(r * MaxBankGroups + g) * MaxBanks + k]
-                                          || (refresh_cfg_i.raa_mmt != '0
-                                              && raa_q[r][g][k] >= refresh_cfg_i.raa_mmt);
+                                          || (refresh_cfg_q.raa_mmt != '0
+                                              && raa_q[r][g][k] >= refresh_cfg_q.raa_mmt);
         end
       end
     end
@@ -391,6 +406,6 @@ module sf_refresh
   end
 
   logic unused;
-  assign unused = ^{timing_cfg_i, pop_cfg_i.row_bits, pop_cfg_i.bg_log2};
+  assign unused = ^{timing_cfg_i, pop_cfg_q.row_bits, pop_cfg_q.bg_log2};
 
 endmodule
