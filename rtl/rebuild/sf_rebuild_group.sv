@@ -39,7 +39,7 @@ module sf_rebuild_group
   localparam int unsigned WindowDepth = 64;
   localparam int unsigned WindowSlotWidth = $clog2(WindowDepth);
   localparam int unsigned CountWidth = $clog2(WindowDepth + 1);
-  localparam int unsigned TokenWidth = 14;
+  localparam int unsigned TokenWidth = 15;
   localparam logic [TokenWidth-1:0] StepCost = TokenWidth'(256);
   localparam logic [TokenWidth-1:0] TokenCap = TokenWidth'(MaintDepth * 256);
   localparam logic [6:0] MaxShare = 7'd64;

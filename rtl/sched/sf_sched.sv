@@ -109,86 +109,101 @@ module sf_sched
   // Enqueue stage
   // ---------------------------------------------------------------------------
 
-  logic                                          host_accept;
-  logic                                          mnt_accept;
-  logic       [ MdbIdxWidth-1:0]                 mnt_accept_slot;
-  logic                                          enq_busy;
-  logic                                          enq_wr_valid;
-  dram_addr_t                                    enq_wr_addr;
-  logic       [ WdbIdxWidth-1:0]                 enq_wr_idx;
-  logic       [NumRdEntries-1:0]                 rd_valid;
-  logic       [NumWrEntries-1:0]                 wr_valid;
-  logic       [             2:0]                 lookup_found;
-  logic       [             2:0][WrIdxWidth-1:0] lookup_idx;
-  logic       [             2:0]                 lookup_issued;
-  dram_addr_t [             2:0]                 lookup_addr;
-  logic       [             1:0]                 rd_alloc_valid;
-  logic       [             1:0][RdIdxWidth-1:0] rd_alloc_idx;
-  dram_addr_t [             1:0]                 rd_alloc_addr;
-  logic       [             1:0][ SlotWidth-1:0] rd_alloc_slot;
-  logic       [             1:0]                 rd_alloc_blk_valid;
-  logic       [             1:0][WrIdxWidth-1:0] rd_alloc_blk_idx;
-  logic       [             1:0]                 rd_alloc_blk_issued;
-  logic       [             1:0]                 rd_alloc_hit;
-  logic       [             1:0]                 wr_alloc_valid;
-  logic       [             1:0][WrIdxWidth-1:0] wr_alloc_idx;
-  dram_addr_t [             1:0]                 wr_alloc_addr;
-  logic       [             1:0][ SlotWidth-1:0] wr_alloc_slot;
-  logic       [             1:0]                 wr_alloc_blk_valid;
-  logic       [             1:0][WrIdxWidth-1:0] wr_alloc_blk_idx;
-  logic       [             1:0]                 wr_alloc_blk_issued;
-  logic       [             1:0]                 wr_alloc_hit;
-  logic                                          young_clear_valid;
-  logic       [  WrIdxWidth-1:0]                 young_clear_idx;
-  logic                                          fresh_act;
-  dram_addr_t                                    fresh_addr;
-  logic       [SideIdxWidth-1:0]                 fresh_idx;
-  logic       [    MaxRanks-1:0]                 enq_rank_busy;
+  logic                                             host_accept;
+  logic                                             mnt_accept;
+  logic       [    MdbIdxWidth-1:0]                 mnt_accept_slot;
+  logic       [MaintRdIdxWidth-1:0]                 mnt_accept_entry;
+  logic                                             enq_busy;
+  logic                                             enq_wr_valid;
+  dram_addr_t                                       enq_wr_addr;
+  logic       [    WdbIdxWidth-1:0]                 enq_wr_idx;
+  logic       [   NumRdEntries-1:0]                 rd_valid;
+  logic       [   NumWrEntries-1:0]                 wr_valid;
+  logic       [                2:0]                 lookup_found;
+  logic       [                2:0][WrIdxWidth-1:0] lookup_idx;
+  logic       [                2:0]                 lookup_issued;
+  dram_addr_t [                2:0]                 lookup_addr;
+  logic       [                1:0]                 rd_alloc_valid;
+  logic       [                1:0][RdIdxWidth-1:0] rd_alloc_idx;
+  dram_addr_t [                1:0]                 rd_alloc_addr;
+  logic       [                1:0][ SlotWidth-1:0] rd_alloc_slot;
+  logic       [                1:0]                 rd_alloc_blk_valid;
+  logic       [                1:0][WrIdxWidth-1:0] rd_alloc_blk_idx;
+  logic       [                1:0]                 rd_alloc_blk_issued;
+  logic       [                1:0]                 rd_alloc_hit;
+  logic       [                1:0]                 wr_alloc_valid;
+  logic       [                1:0][WrIdxWidth-1:0] wr_alloc_idx;
+  dram_addr_t [                1:0]                 wr_alloc_addr;
+  logic       [                1:0][ SlotWidth-1:0] wr_alloc_slot;
+  logic       [                1:0]                 wr_alloc_blk_valid;
+  logic       [                1:0][WrIdxWidth-1:0] wr_alloc_blk_idx;
+  logic       [                1:0]                 wr_alloc_blk_issued;
+  logic       [                1:0]                 wr_alloc_hit;
+  logic                                             young_clear_valid;
+  logic       [     WrIdxWidth-1:0]                 young_clear_idx;
+  logic                                             fresh_act;
+  dram_addr_t                                       fresh_addr;
+  logic       [   SideIdxWidth-1:0]                 fresh_idx;
+  logic       [       MaxRanks-1:0]                 enq_rank_busy;
 
   // ---------------------------------------------------------------------------
   // Registered picks
   // ---------------------------------------------------------------------------
 
-  col_pick_t                                     col_q;
-  logic                                          col_qq_valid;
-  row_pick_t                                     row_q;
-  logic                                          row_qq_valid;
-  col_pick_t                                     col_pick;
-  row_pick_t                                     row_pick;
-  row_pick_t                                     row_next;
-  row_pick_t                                     row_side;
-  logic       [   SlotWidth-1:0]                 col_slot;
-  sched_col_t                                    col_cmd_q;
+  col_pick_t                                        col_q;
+  logic                                             col_qq_valid;
+  row_pick_t                                        row_q;
+  logic                                             row_qq_valid;
+  col_pick_t                                        col_pick;
+  row_pick_t                                        row_pick;
+  row_pick_t                                        row_next;
+  row_pick_t                                        row_side;
+  logic       [      SlotWidth-1:0]                 col_slot;
+  sched_col_t                                       col_cmd_q;
 
   // ---------------------------------------------------------------------------
   // Maintenance
   // ---------------------------------------------------------------------------
 
-  logic                                          wb_valid;
-  logic                                          wb_drop;
-  logic       [ MdbIdxWidth-1:0]                 wb_slot;
-  dram_addr_t                                    wb_addr;
-  logic                                          wb_poison;
-  logic                                          maint_busy;
-  mnt_kind_e  [  MaintDepth-1:0]                 maint_kind;
+  logic                                             wb_valid;
+  logic                                             wb_drop;
+  logic       [    MdbIdxWidth-1:0]                 wb_slot;
+  logic       [MaintWrIdxWidth-1:0]                 wb_entry;
+  dram_addr_t                                       wb_addr;
+  logic                                             wb_drain;
+  logic       [ StepCountWidth-1:0]                 wb_wait_count;
+  logic                                             wb_wait_aged;
+  logic                                             wb_wait_ready;
+  logic                                             wb_poison;
+  logic                                             maint_busy;
+  mnt_kind_e  [     MaintDepth-1:0]                 maint_kind;
 
   sf_sched_maint u_maint (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .accept_ok_i       (running_q),
+      .age_cap_i         (sched_cfg_i.age_cap),
       .mnt_req_valid_i   (mnt_req_valid_i),
       .mnt_req_i         (mnt_req_i),
       .mnt_req_ready_o   (mnt_req_ready_o),
       .accept_valid_o    (mnt_accept),
       .accept_slot_o     (mnt_accept_slot),
+      .accept_entry_o    (mnt_accept_entry),
+      .rd_entry_valid_i  (rd_valid[NumRdEntries-1:ReadQueueDepth]),
+      .wr_entry_valid_i  (wr_valid[NumWrEntries-1:WriteQueueDepth]),
       .read_alloc_valid_i(rd_alloc_valid[1]),
       .read_alloc_slot_i (MdbIdxWidth'(rd_alloc_slot[1])),
       .host_wr_valid_i   (enq_wr_valid),
       .host_wr_addr_i    (enq_wr_addr),
       .host_wr_idx_i     (enq_wr_idx),
+      .drain_i           (wb_drain),
+      .wait_count_o      (wb_wait_count),
+      .wait_aged_o       (wb_wait_aged),
+      .wait_ready_o      (wb_wait_ready),
       .wb_valid_o        (wb_valid),
       .wb_drop_o         (wb_drop),
       .wb_slot_o         (wb_slot),
+      .wb_entry_o        (wb_entry),
       .wb_addr_o         (wb_addr),
       .wb_poison_o       (wb_poison),
       .wr_retire_valid_i (wr_retire_valid_i),
@@ -299,10 +314,12 @@ module sf_sched
       .accept_o             (host_accept),
       .mnt_accept_i         (mnt_accept),
       .mnt_accept_slot_i    (mnt_accept_slot),
+      .mnt_accept_entry_i   (mnt_accept_entry),
       .mnt_req_i            (mnt_req_i),
       .wb_valid_i           (wb_valid),
       .wb_alloc_i           (wb_alloc),
       .wb_slot_i            (wb_slot),
+      .wb_entry_i           (wb_entry),
       .wb_addr_i            (wb_addr),
       .wb_poison_i          (wb_poison),
       .lookup_addr_o        (lookup_addr),
@@ -554,6 +571,13 @@ module sf_sched
       .wr_pend_count_i (wr_pend_count),
       .wr_maint_count_i(wr_maint_count),
       .wr_pend_i       (wr_pend),
+      .wb_wait_count_i (wb_wait_count),
+      .wb_wait_aged_i  (wb_wait_aged),
+      .wb_wait_ready_i (wb_wait_ready),
+      .wb_take_i       (wb_valid),
+      .wb_alloc_i      (wb_alloc),
+      .wb_alloc_idx_i  (WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_entry)),
+      .wb_drain_o      (wb_drain),
       .write_mode_o    (write_mode_q),
       .read_hold_o     (read_hold_q),
       .wr_open_o       (wr_open)
@@ -661,7 +685,7 @@ module sf_sched
     col_cmd_o      = col_cmd_q;
     step           = col_cmd_q.slot[MdbIdxWidth-1:0];
     col_cmd_o.kind = MNT_SCRUB_PATROL;
-    if (col_cmd_q.maint && step < MdbIdxWidth'(MaintDepth)) begin
+    if (col_cmd_q.maint && col_cmd_q.op != COL_NOP) begin
       col_cmd_o.kind = maint_kind[step];
     end
   end

@@ -23,17 +23,19 @@ module sf_sched_enq
     output logic         accept_o,
 
     // Maintenance reads accepted by the maintenance unit
-    input logic                       mnt_accept_i,
-    input logic     [MdbIdxWidth-1:0] mnt_accept_slot_i,
-    input mnt_req_t                   mnt_req_i,
+    input logic                           mnt_accept_i,
+    input logic     [    MdbIdxWidth-1:0] mnt_accept_slot_i,
+    input logic     [MaintRdIdxWidth-1:0] mnt_accept_entry_i,
+    input mnt_req_t                       mnt_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Write-back entering the write side in this cycle
-    input logic                         wb_valid_i,
-    input logic                         wb_alloc_i,
-    input logic       [MdbIdxWidth-1:0] wb_slot_i,
-    input dram_addr_t                   wb_addr_i,
-    input logic                         wb_poison_i,
+    input logic                             wb_valid_i,
+    input logic                             wb_alloc_i,
+    input logic       [    MdbIdxWidth-1:0] wb_slot_i,
+    input logic       [MaintWrIdxWidth-1:0] wb_entry_i,
+    input dram_addr_t                       wb_addr_i,
+    input logic                             wb_poison_i,
 
     // Youngest queued write to each line of the stage
     output dram_addr_t [2:0]                 lookup_addr_o,
@@ -105,9 +107,10 @@ module sf_sched_enq
   } host_wr_stage_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [MdbIdxWidth-1:0] slot;
-    dram_addr_t             addr;
+    logic                       valid;
+    logic [MdbIdxWidth-1:0]     slot;
+    logic [MaintRdIdxWidth-1:0] entry;
+    dram_addr_t                 addr;
   } maint_rd_stage_t;
 
   host_rd_stage_t                       enq_rd_q;
@@ -160,6 +163,7 @@ module sf_sched_enq
       enq_wr_q.addr   <= wr_req_i.addr;
       enq_mnt_q.valid <= mnt_accept_i;
       enq_mnt_q.slot  <= mnt_accept_slot_i;
+      enq_mnt_q.entry <= mnt_accept_entry_i;
       enq_mnt_q.addr  <= mnt_req_i.addr;
     end
   end
@@ -190,7 +194,7 @@ module sf_sched_enq
     blocker_t blk;
     if (wb_alloc_i && wb_addr_i == addr) begin
       blk.valid  = 1'b1;
-      blk.idx    = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_slot_i);
+      blk.idx    = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_entry_i);
       blk.issued = 1'b0;
     end else if (enq_wr_q.valid && enq_wr_q.addr == addr) begin
       blk.valid  = 1'b1;
@@ -228,7 +232,7 @@ module sf_sched_enq
 
   assign rd_alloc_valid_o      = {enq_mnt_q.valid, enq_rd_q.valid};
   assign rd_alloc_idx_o[0]     = RdIdxWidth'(enq_rd_q.idx);
-  assign rd_alloc_idx_o[1]     = RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(enq_mnt_q.slot);
+  assign rd_alloc_idx_o[1]     = RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(enq_mnt_q.entry);
   assign rd_alloc_addr_o       = {enq_mnt_q.addr, enq_rd_q.addr};
   assign rd_alloc_slot_o[0]    = enq_rd_q.slot;
   assign rd_alloc_slot_o[1]    = SlotWidth'(enq_mnt_q.slot);
@@ -240,10 +244,10 @@ module sf_sched_enq
   // A poisoned write-back carries its flag in the top slot bit
   assign wr_alloc_valid_o      = {wb_alloc_i, enq_wr_q.valid};
   assign wr_alloc_idx_o[0]     = WrIdxWidth'(enq_wr_q.idx);
-  assign wr_alloc_idx_o[1]     = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_slot_i);
+  assign wr_alloc_idx_o[1]     = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_entry_i);
   assign wr_alloc_addr_o       = {wb_addr_i, enq_wr_q.addr};
   assign wr_alloc_slot_o[0]    = SlotWidth'(enq_wr_q.idx);
-  assign wr_alloc_slot_o[1]    = {wb_poison_i, (SlotWidth - 1)'(wb_slot_i)};
+  assign wr_alloc_slot_o[1]    = {wb_poison_i, wb_slot_i};
   assign wr_alloc_blk_valid_o  = {1'b0, wr_blk.valid};
   assign wr_alloc_blk_idx_o    = {WrIdxWidth'(0), wr_blk.idx};
   assign wr_alloc_blk_issued_o = {1'b0, wr_blk.issued};

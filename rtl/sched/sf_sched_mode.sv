@@ -1,7 +1,8 @@
 // Read and write modes of one group. Writes go out in batches: read mode ends when host writes
-// reach the high watermark, when half the maintenance write entries hold write-backs, when a
-// write passes the age cap or when the reads are down to a trickle, and the batch then drains
-// the host writes above the low watermark and the write-backs that were pending at its start.
+// reach the high watermark, when the write-backs waiting in the step table reach the trigger,
+// when a write or the oldest waiting write-back passes the age cap or when the reads are down
+// to a trickle. The batch then drains the host writes above the low watermark and the
+// write-backs that were waiting at its start, which take their write entries as it goes.
 `include "sf_assert.svh"
 
 module sf_sched_mode
@@ -37,12 +38,19 @@ module sf_sched_mode
     input logic [WrCountWidth-1:0] wr_maint_count_i,
     input logic [NumWrEntries-1:0] wr_pend_i,
 
+    // Write-backs waiting in the step table, and the one drained in this cycle
+    input  logic [StepCountWidth-1:0] wb_wait_count_i,
+    input  logic                      wb_wait_aged_i,
+    input  logic                      wb_wait_ready_i,
+    input  logic                      wb_take_i,
+    input  logic                      wb_alloc_i,
+    input  logic [    WrIdxWidth-1:0] wb_alloc_idx_i,
+    output logic                      wb_drain_o,
+
     output logic                    write_mode_o,
     output logic                    read_hold_o,
     output logic [NumWrEntries-1:0] wr_open_o
 );
-
-  localparam int unsigned WbTrigger = MaintDepth / 2;
 
   // ---------------------------------------------------------------------------
   // Writes returned by a retry
@@ -85,28 +93,30 @@ module sf_sched_mode
   // Batch contents
   // ---------------------------------------------------------------------------
 
-  logic                    write_mode_q;
-  logic [             5:0] batch_q;
-  logic [             5:0] write_len_q;
-  logic                    read_long;
-  logic                    batch_done;
-  logic                    batch_long;
-  logic [NumWrEntries-1:0] batch_mask_q;
-  logic [NumWrEntries-1:0] batch_mask_d;
-  logic [WrCountWidth-1:0] host_left_q;
-  logic [WrCountWidth-1:0] host_left_d;
-  logic [NumWrEntries-1:0] maint_part;
-  logic [NumWrEntries-1:0] unseen_wr;
-  logic [NumWrEntries-1:0] batch_pend;
-  logic [WrCountWidth-1:0] host_pend;
-  logic [WrCountWidth-1:0] host_above;
-  logic [WrCountWidth-1:0] host_floor;
-  logic [WrCountWidth-1:0] host_min;
-  logic                    host_picked;
-  logic                    host_open;
-  logic                    batch_empty;
-  logic                    snapshot;
-  logic                    trickle;
+  logic                      write_mode_q;
+  logic [               5:0] batch_q;
+  logic [               5:0] write_len_q;
+  logic                      read_long;
+  logic                      batch_done;
+  logic                      batch_long;
+  logic [  NumWrEntries-1:0] batch_mask_q;
+  logic [  NumWrEntries-1:0] batch_mask_d;
+  logic [  WrCountWidth-1:0] host_left_q;
+  logic [  WrCountWidth-1:0] host_left_d;
+  logic [StepCountWidth-1:0] wb_left_q;
+  logic [StepCountWidth-1:0] wb_left_d;
+  logic [  NumWrEntries-1:0] maint_part;
+  logic [  NumWrEntries-1:0] unseen_wr;
+  logic [  NumWrEntries-1:0] batch_pend;
+  logic [  WrCountWidth-1:0] host_pend;
+  logic [  WrCountWidth-1:0] host_above;
+  logic [  WrCountWidth-1:0] host_floor;
+  logic [  WrCountWidth-1:0] host_min;
+  logic                      host_picked;
+  logic                      host_open;
+  logic                      batch_empty;
+  logic                      snapshot;
+  logic                      trickle;
 
   for (genvar e = 0; e < NumWrEntries; e++) begin : g_maint_part
     assign maint_part[e] = e >= WriteQueueDepth;
@@ -138,7 +148,9 @@ module sf_sched_mode
   assign host_open = host_left_q > WrCountWidth'(host_picked);
   assign wr_open_o   = !write_mode_q ? '1
                      : (batch_mask_q & (host_open ? '1 : maint_part)) | wr_returned_q;
-  assign batch_empty = !host_open && (batch_mask_q & maint_part & ~unseen_wr) == '0;
+  assign batch_empty = !host_open && (batch_mask_q & maint_part & ~unseen_wr) == '0
+                    && wb_left_q == '0;
+  assign wb_drain_o = write_mode_q && wb_left_q != '0;
 
   // ---------------------------------------------------------------------------
   // Mode switch
@@ -158,16 +170,19 @@ module sf_sched_mode
   logic wr_aged;
   logic host_due;
   logic wb_due;
+  logic wr_elig;
   logic patient;
   logic switch_mode;
 
-  assign wr_aged = wr_host_aged_i || wr_maint_aged_i;
-  assign own_elig = write_mode_q ? wr_any_elig_i : rd_elig_open;
-  assign other_elig = write_mode_q ? rd_elig_open : wr_any_elig_i;
+  // Write-backs in the table count as writes, or a group that only reads would never drain them
+  assign wr_aged = wr_host_aged_i || wr_maint_aged_i || wb_wait_aged_i;
+  assign wr_elig = wr_any_elig_i || wb_wait_ready_i;
+  assign own_elig = write_mode_q ? wr_elig : rd_elig_open;
+  assign other_elig = write_mode_q ? rd_elig_open : wr_elig;
   assign own_aged = write_mode_q ? wr_aged : rd_aged_open;
   assign other_aged = write_mode_q ? rd_aged_open : wr_aged;
   assign host_due = host_pend >= sched_cfg_i.wr_hi_wm;
-  assign wb_due = wr_maint_count_i >= WrCountWidth'(WbTrigger);
+  assign wb_due = wb_wait_count_i >= StepCountWidth'(WbTrigger);
   assign trickle = write_mode_q
       ? wr_pend_count_i < WrCountWidth'(sched_cfg_i.min_batch)
         && rd_pend_count_i >= RdCountWidth'(sched_cfg_i.min_batch)
@@ -189,8 +204,10 @@ module sf_sched_mode
   always_comb begin
     batch_mask_d = batch_mask_q;
     host_left_d  = host_left_q;
+    wb_left_d    = wb_left_q - StepCountWidth'(wb_take_i);
     if (snapshot) begin
       batch_mask_d = batch_pend;
+      wb_left_d    = wb_wait_count_i - StepCountWidth'(wb_take_i);
       if (!rd_elig_open) begin
         host_left_d = (host_above != '0) ? host_above : host_pend;
       end else begin
@@ -202,6 +219,9 @@ module sf_sched_mode
         host_left_d = host_left_q - 1'b1;
       end
     end
+    if (wb_alloc_i) begin
+      batch_mask_d[wb_alloc_idx_i] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,9 +231,11 @@ module sf_sched_mode
       write_len_q  <= '0;
       batch_mask_q <= '0;
       host_left_q  <= '0;
+      wb_left_q    <= '0;
     end else begin
       batch_mask_q <= batch_mask_d;
       host_left_q  <= host_left_d;
+      wb_left_q    <= wb_left_d;
       if (switch_mode) begin
         write_mode_q <= !write_mode_q;
         batch_q      <= '0;
@@ -231,7 +253,8 @@ module sf_sched_mode
 
   `SF_ASSERT_NEVER(BatchMemberIssued, |(batch_mask_q & ~wr_pend_i & ~unseen_wr), clk_i, rst_ni)
   `SF_COVER(BatchByWriteBacks, !write_mode_q && switch_mode && wb_due && !host_due, clk_i, rst_ni)
-  `SF_COVER(BatchByAge, !write_mode_q && switch_mode && wr_maint_aged_i && rd_elig_open, clk_i,
+  `SF_ASSERT_NEVER(TakeOutsideBatch, wb_take_i && wb_left_q == '0, clk_i, rst_ni)
+  `SF_COVER(BatchByAge, !write_mode_q && switch_mode && wb_wait_aged_i && rd_elig_open, clk_i,
             rst_ni)
   `SF_COVER(BatchEnds, write_mode_q && switch_mode && batch_empty, clk_i, rst_ni)
 

@@ -3,8 +3,14 @@ package sf_sched_pkg;
   import sf_pkg::*;
 
   // Queue sides: host entries first, maintenance entries above them
-  localparam int unsigned NumRdEntries = ReadQueueDepth + MaintDepth;
-  localparam int unsigned NumWrEntries = WriteQueueDepth + MaintDepth;
+  localparam int unsigned NumRdEntries = ReadQueueDepth + MaintRdDepth;
+  localparam int unsigned NumWrEntries = WriteQueueDepth + MaintWrDepth;
+  localparam int unsigned MaintRdIdxWidth = $clog2(MaintRdDepth);
+  localparam int unsigned MaintWrIdxWidth = $clog2(MaintWrDepth);
+  localparam int unsigned StepCountWidth = $clog2(MaintDepth + 1);
+
+  // Write-backs waiting in the step table that start a write batch
+  localparam int unsigned WbTrigger = 30;
   localparam int unsigned RdIdxWidth = $clog2(NumRdEntries);
   localparam int unsigned WrIdxWidth = $clog2(NumWrEntries);
   localparam int unsigned SideIdxWidth = RdIdxWidth;

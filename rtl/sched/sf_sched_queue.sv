@@ -11,6 +11,7 @@ module sf_sched_queue
 #(
     parameter  int unsigned N          = NumRdEntries,
     parameter  bit          IsWrite    = 1'b0,
+    parameter  int unsigned MaintN     = MaintRdDepth,
     localparam int unsigned IdxWidth   = $clog2(N),
     localparam int unsigned CountWidth = $clog2(N + 1)
 ) (
@@ -235,8 +236,8 @@ module sf_sched_queue
   // Port 1 allocates maintenance entries only
   logic requeue_maint;
   logic issue_maint;
-  assign requeue_maint = requeue_valid_i && requeue_idx_i >= IdxWidth'(N - MaintDepth);
-  assign issue_maint   = issue_valid_i && issue_idx_i >= IdxWidth'(N - MaintDepth);
+  assign requeue_maint = requeue_valid_i && requeue_idx_i >= IdxWidth'(N - MaintN);
+  assign issue_maint   = issue_valid_i && issue_idx_i >= IdxWidth'(N - MaintN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +275,7 @@ module sf_sched_queue
   // walk's token bucket and the scrub interval. They go first in their bank and count as over
   // the age cap, because a step that waits its turn behind a full queue holds its maintenance
   // slot for hundreds of cycles and the walk falls far short of its share.
-  localparam int unsigned HostDepth = N - MaintDepth;
+  localparam int unsigned HostDepth = N - MaintN;
 
   logic [N-1:0] maint;
   logic [N-1:0] maint_elig;

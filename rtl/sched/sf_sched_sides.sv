@@ -167,7 +167,8 @@ module sf_sched_sides
 
   sf_sched_queue #(
       .N      (NumRdEntries),
-      .IsWrite(1'b0)
+      .IsWrite(1'b0),
+      .MaintN (MaintRdDepth)
   ) u_rd_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -234,7 +235,8 @@ module sf_sched_sides
 
   sf_sched_queue #(
       .N      (NumWrEntries),
-      .IsWrite(1'b1)
+      .IsWrite(1'b1),
+      .MaintN (MaintWrDepth)
   ) u_wr_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
