@@ -33,12 +33,14 @@ module tb_sched;
   bit    debug;
   bit    debug_writes;
   bit    retry_write;
-  // +collide: a host read of a step's line in the cycle its data arrives, so that the read meets
-  // the write-back in the enqueue stage and must wait for it
+  // +collide: host reads, and some host writes, to the line of the oldest write-back waiting in the
+  // step table, so that a read meets the write-back in the enqueue stage in the cycle a batch
+  // drains it and must wait for it, and a write lands while it waits or in that cycle
   bit    collide;
   bit    collide_due;
   longint collide_line;
   int    collisions;
+  int    collide_writes;
   int    late_enable;
   // +mode=aged: a full write stream beside over-age reads, with short write batches
   bit    aged;
@@ -209,6 +211,7 @@ module tb_sched;
   int     wr_state[int];
   int     last_write[longint];
   longint last_host_wr_acc[longint];
+  longint prev_host_wr_acc[longint];
   int     next_uid;
 
   // Host reads by return slot
@@ -250,6 +253,12 @@ module tb_sched;
   } step_t;
   step_t  steps[longint];
   longint step_of_slot[int];
+  int     slot_of_mnt_rd[int];
+  int     slot_of_mnt_wr[int];
+  longint waiting[$];
+  int     drain_collisions;
+  longint enq_read_line_q;
+  longint rd_line_now;
 
   int     reads_done;
   int     writes_done;
@@ -678,7 +687,8 @@ module tb_sched;
         steps[line].state = 1;
         steps[line].slot  = col_cmd.slot;
         step_of_slot[col_cmd.slot] = line;
-        if (col_cmd.entry.idx != EntryIdxWidth'(col_cmd.slot)) fail("maintenance entry and slot differ");
+        if (col_cmd.entry.idx >= EntryIdxWidth'(MaintRdDepth)) fail("maintenance read entry out of range");
+        slot_of_mnt_rd[int'(col_cmd.entry.idx)] = col_cmd.slot;
       end
     end else if (col_cmd.op == COL_WR && !col_cmd.maint) begin
       int s;
@@ -714,6 +724,8 @@ module tb_sched;
           wr_state[steps[line].uid] = 1;
         end
       end
+      if (col_cmd.entry.idx >= EntryIdxWidth'(MaintWrDepth)) fail("maintenance write entry out of range");
+      slot_of_mnt_wr[int'(col_cmd.entry.idx)] = k;
       mdb_rd_pending = 1'b1;
       mdb_rd_expect  = k;
     end
@@ -808,6 +820,7 @@ module tb_sched;
     int         free_slot;
 
     rd_req_valid      = 1'b0;
+    rd_line_now       = -1;
     wr_req_valid      = 1'b0;
     mnt_req_valid     = 1'b0;
     mdb_wr_valid      = 1'b0;
@@ -941,6 +954,9 @@ module tb_sched;
         end else if (mode == "seq") begin
           a = seq_addr(seq_pos);
           seq_pos++;
+        end else if (collide && waiting.size() > 0 && ($urandom % 8) == 0) begin
+          a = dram_addr_t'(waiting[$urandom % waiting.size()]);
+          collide_writes++;
         end else begin
           a = random_addr();
         end
@@ -956,6 +972,7 @@ module tb_sched;
         wrs[free_slot].blocker = last_write.exists(key(a)) ? last_write[key(a)] : -1;
         wr_state[next_uid]     = 0;
         last_write[key(a)]     = next_uid;
+        if (last_host_wr_acc.exists(key(a))) prev_host_wr_acc[key(a)] = last_host_wr_acc[key(a)];
         last_host_wr_acc[key(a)] = cyc;
         next_uid++;
         writes_sent++;
@@ -974,24 +991,18 @@ module tb_sched;
       mdb_wr_ue    = ($urandom % 8) == 0;
       steps[line].data  = mdb_wr_data;
       steps[line].ue    = mdb_wr_ue;
-      steps[line].dirty = last_host_wr_acc.exists(line) && last_host_wr_acc[line] > steps[line].acc;
       steps[line].skip  = mdb_wr_ue && steps[line].kind != MNT_REBUILD;
       steps[line].state = 3;
       if (steps[line].skip) begin
         steps[line].expect_result = MNT_UE;
-      end else if (!steps[line].dirty) begin
-        steps[line].uid           = next_uid;
-        wr_state[next_uid]        = 0;
-        last_write[line]          = next_uid;
-        next_uid++;
-        steps[line].expect_result = mdb_wr_ue ? MNT_UE : MNT_WRITTEN;
-        if (collide && generating) begin
-          collide_due  = 1'b1;
-          collide_line = line;
-        end
       end else begin
-        steps[line].expect_result = MNT_DIRTY;
+        waiting.push_back(line);
       end
+    end
+
+    if (collide && generating && waiting.size() > 0 && ($urandom % 4) == 0) begin
+      collide_due  = 1'b1;
+      collide_line = waiting[0];
     end
 
     if (!generating) return;
@@ -1018,6 +1029,7 @@ module tb_sched;
           end
         end
         rd_req_valid  = 1'b1;
+        rd_line_now   = key(a);
         rd_req.addr   = a;
         rd_req.slot   = RrbIdxWidth'(free_slot);
         rd_req.port   = '0;
@@ -1135,16 +1147,18 @@ module tb_sched;
       rd_slot_of_entry[e.idx] = -1;
     end else if (!e.write) begin
       longint line;
-      line = step_of_slot[e.idx];
+      int     slot;
+      slot = slot_of_mnt_rd[int'(e.idx)];
+      line = step_of_slot[slot];
       steps[line].state = 2;
-      mdb_jobs.push_back('{due: cyc + 2 + ($urandom % 8), slot: e.idx});
+      mdb_jobs.push_back('{due: cyc + 2 + ($urandom % 8), slot: slot});
     end else if (!e.maint) begin
       wr_state[wrs[e.idx].uid] = 2;
       wrs[e.idx].state = 2;
       wrs[e.idx].freed_pending = 1'b1;
     end else begin
       longint line;
-      line = step_of_slot[e.idx];
+      line = step_of_slot[slot_of_mnt_wr[int'(e.idx)]];
       wr_state[steps[line].uid] = 2;
     end
   endtask
@@ -1156,14 +1170,14 @@ module tb_sched;
       if (s >= 0) rds[s].state = 0;
       rd_slot_of_entry[e.idx] = -1;
     end else if (!e.write) begin
-      steps[step_of_slot[e.idx]].state = 0;
+      steps[step_of_slot[slot_of_mnt_rd[int'(e.idx)]]].state = 0;
     end else if (!e.maint) begin
       wrs[e.idx].state = 0;
       wr_state[wrs[e.idx].uid] = 0;
       returned_wr[int'(e.idx)] = 1'b1;
     end else begin
       longint line;
-      line = step_of_slot[e.idx];
+      line = step_of_slot[slot_of_mnt_wr[int'(e.idx)]];
       steps[line].state = 3;
       wr_state[steps[line].uid] = 0;
       returned_wr[1024 + int'(e.idx)] = 1'b1;
@@ -1186,12 +1200,44 @@ module tb_sched;
     end
   end
 
+  // A batch drains the oldest waiting write-back in the cycle that ends here. We decide from our own
+  // record of host writes whether it is dirty: any host write accepted after the step and at
+  // least one cycle before the drain, which puts it in the enqueue stage no later than the drain.
+  task automatic observe_drain();
+    longint line;
+    longint last;
+    if (!u_sched.u_maint.wb_valid_o) return;
+    if (waiting.size() == 0) begin
+      fail("write-back drained with none waiting");
+      return;
+    end
+    line = waiting.pop_front();
+    if (step_of_slot[int'(u_sched.u_maint.wb_slot_o)] != line) fail("write-back drained out of arrival order");
+    if (enq_read_line_q == line) drain_collisions++;
+    last = -1;
+    if (last_host_wr_acc.exists(line)) begin
+      last = last_host_wr_acc[line];
+      if (last >= cyc) last = prev_host_wr_acc.exists(line) ? prev_host_wr_acc[line] : -1;
+    end
+    steps[line].dirty = last > steps[line].acc;
+    if (steps[line].dirty) begin
+      steps[line].expect_result = MNT_DIRTY;
+    end else begin
+      steps[line].uid           = next_uid;
+      wr_state[next_uid]        = 0;
+      last_write[line]          = next_uid;
+      next_uid++;
+      steps[line].expect_result = steps[line].ue ? MNT_UE : MNT_WRITTEN;
+    end
+  endtask
+
   task automatic on_edge();
     // Commands presented in the cycle that ends here
     if (col_cmd.op == COL_RD && !col_cmd.maint) begin
       rd_slot_of_entry[col_cmd.entry.idx] = col_cmd.slot;
     end
     observe_col();
+    observe_drain();
     if (aged) check_read_phase();
     if (row_cmd.op == ROW_PDE) begin
       check_rank_idle(row_cmd.rank, "PDE");
@@ -1240,6 +1286,7 @@ module tb_sched;
     end
 
     if (enable) check_refresh();
+    enq_read_line_q = rd_line_now;
     pick_stop_q2 = pick_stop;
     if (debug && cyc % 500 == 0) show_stuck();
   endtask
@@ -1392,6 +1439,10 @@ module tb_sched;
     collide = $test$plusargs("collide");
     collide_due = 1'b0;
     collide_line = 0;
+    collide_writes = 0;
+    drain_collisions = 0;
+    enq_read_line_q = -1;
+    rd_line_now = -1;
     collisions = 0;
     if (!$value$plusargs("late_enable=%d", late_enable)) late_enable = 0;
     void'($urandom(seed_value));
@@ -1645,8 +1696,10 @@ module tb_sched;
     end
     $display("RESULT pde=%0d pulled_in_refs=%0d", pde_count, pullin_count);
     if (collide) begin
-      $display("RESULT reads_with_step_data=%0d", collisions);
-      if (collisions == 0) fail("no read was sent in a cycle with step data");
+      $display("RESULT reads_of_waiting_lines=%0d writes_to_waiting_lines=%0d drains_met_by_read=%0d",
+               collisions, collide_writes, drain_collisions);
+      if (drain_collisions == 0) fail("no read met a write-back in the cycle of its drain");
+      if (collide_writes == 0) fail("no host write went to a waiting line");
     end
     if (mode == "closed") begin
       $display("RESULT act_rate=%0.3f bound=%0.3f ratio=%0.3f", act_rate, bound, act_rate / bound);
