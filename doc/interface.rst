@@ -1184,8 +1184,9 @@ A rebuild of channel c runs as follows.
    host writes it.
 5. The watermark passes a line when its walk step is complete. A step whose
    write-back entered the write queue is complete when that walk write has
-   retired. A step dropped by the dirty check is complete when its read data
-   has come back and the youngest host write that made it dirty has retired.
+   retired. A step dropped by the dirty check is complete when a write batch
+   has reached its write-back and the youngest host write that made it dirty
+   has retired.
    A walk write returned by a retry is sent again, and the watermark waits for
    its retirement. The watermark passes lines in walk order, so it always
    names the first line whose step is not complete.
@@ -1236,16 +1237,17 @@ saturated host traffic each group's walk advances at ``SHARE / 256`` lines per
 cycle within 5%. For example, SHARE 32 (25% of the data bus) gives one line
 every 8 cycles per group.
 
-A group holds at most 30 maintenance steps in flight, shared by the walk and
+A group holds at most 64 maintenance steps in flight, shared by the walk and
 scrub, and the walk keeps at most 64 of its own steps between the watermark
 and the next line to send. The scheduler puts the read and the write-back of
 a maintenance step ahead of every host request of its bank younger than
 ``SCHED_CTRL.AGE_CAP``, because the rate of steps is already bounded by the
 bucket and by the scrub interval. A step therefore does not wait behind full
 host queues. Write-backs go out in write batches together with host writes.
-A group starts a batch at the latest when 15 write-backs are pending or the
-oldest of them has waited ``SCHED_CTRL.AGE_CAP`` cycles, and a batch sends
-every write-back that was pending when it started.
+A group starts a batch at the latest when 30 write-backs wait or the oldest
+of them has waited ``SCHED_CTRL.AGE_CAP`` cycles since its read data
+returned, and a batch sends every write-back that was waiting when it
+started.
 
 Each group's maintenance port takes walk steps first. A scrub step is sent
 only in a cycle in which no walk step is waiting and no quiesce (timing

@@ -30,8 +30,8 @@ Module                  Contents
 Queues
 ======
 
-The queue has two sides. The read side holds 128 host entries and 30
-maintenance entries, the write side 64 host entries and 30 maintenance entries.
+The queue has two sides. The read side holds 128 host entries and 32
+maintenance entries, the write side 64 host entries and 32 maintenance entries.
 A host write uses the entry whose index equals its write data buffer slot, so
 the slot goes back to ``sf_host`` (``wdb_free_valid_o``) in the cycle after the
 write retires. Host reads take the lowest free entry.
@@ -195,18 +195,22 @@ each pair of turnarounds is shared by many writes. Read mode ends when one of
 these holds:
 
 * the pending host writes reach ``wr_hi_wm``,
-* the pending maintenance write-backs reach half the maintenance write
-  entries (15 of 30),
-* a write, host or maintenance, has waited longer than ``age_cap``,
+* the write-backs waiting in the step table reach the write-back trigger (30),
+* a write in the queue, or the oldest write-back waiting in the step table,
+  has waited longer than ``age_cap``,
 * the reads are down to a trickle (see below).
 
 When read mode ends, the scheduler takes a snapshot of the pending write
-entries. The batch may pick only those entries, and of the host writes among
-them only as many as stand above ``wr_lo_wm`` (at least ``min_batch``, or all
-of them if fewer, when the batch was started by the trickle rule or by an
-over-age host write). Writes that arrive during the batch wait for the next
-one, so a read phase always follows. Write mode turns back to reads once the
-batch has sent its host writes and every write-back of the snapshot. Stage 1
+entries and counts the write-backs waiting in the step table. The batch may
+pick only those entries, and of the host writes among them only as many as
+stand above ``wr_lo_wm`` (at least ``min_batch``, or all of them if fewer, when
+the batch was started by the trickle rule or by an over-age host write). The
+counted write-backs enter the write side one per cycle during the batch, each
+into a free maintenance write entry that joins the batch. Writes and
+write-backs that arrive during the batch wait for the next one, so a read phase
+always follows. Write mode turns back to reads once the batch has sent its host
+writes, every counted write-back has entered or been dropped, and every
+write-back of the batch has been picked. Stage 1
 leaves writes outside the batch out of its candidates, and stage 2 masks them
 again because stage-1 results are a cycle old. Writes returned by a retry are
 always open.
@@ -215,7 +219,7 @@ For example, with the reset watermarks (48 and 16) and 10 write-backs waiting,
 a batch that starts at 48 host writes drains 32 host writes and the 10
 write-backs, about 42 column commands between one pair of turnarounds. A
 rebuild at a 50% share under host reads alone delivers a write-back every
-four cycles, so its batches start every 60 cycles on the write-back trigger.
+four cycles, so its batches start every 120 cycles on the write-back trigger.
 
 A group with no eligible read takes a new snapshot in every write-mode cycle,
 with every pending host write down to ``wr_lo_wm`` and all of them below it,
@@ -235,10 +239,15 @@ many column commands as the last write batch did, and, like every other switch,
 for the four minimum batches while reads are over age. Under a full write
 stream the watermark is met again as soon as a batch ends, and without this
 wait the reads would get ``min_batch`` slots against a whole batch of writes.
-The ages used for the mode decisions are the real ages of the entries.
-Maintenance entries rank as over the age cap in the pick (see
+The ages used for the mode decisions are the real ages of the entries and,
+for the write-backs in the step table, the age of the oldest one since its
+data arrived. Maintenance entries rank as over the age cap in the pick (see
 Maintenance) but count only with their real age here, so a single write-back
-never turns the group to writes.
+never turns the group to writes. The age cap on the oldest waiting write-back
+is what drains the last write-backs of a walk when the hosts are idle or only
+read, since the trigger is then never reached. Write-backs waiting in the
+table also count as eligible writes for the mode switch, so a group whose
+write side is empty still turns to writes for them.
 
 The trickle rule is for a read port that is held back by its return slots. Such
 a port refills the queue at the rate its R channel frees slots, one line every
@@ -306,24 +315,43 @@ because a returned command may have left the DIMM in another state.
 Maintenance
 ===========
 
-A step (``mnt_req_i``) takes maintenance slot k, which names read entry k,
-write entry k and data buffer line k together, so its write-back never waits
-for space. The read is issued with ``maint`` set and ``slot`` = k, and every
-maintenance column command carries the step's kind (host column commands carry
-kind 0). When the data path writes line k (``mdb_wr_valid_i``), the write-back
-would enter the write queue as write entry k in the next cycle, and the dirty
-check is made there: if a host write to the line was enqueued after the step's
-read, up to and including that cycle, the write-back is dropped and the step
-reports ``MNT_DIRTY`` once that host write has retired. Otherwise the
-write-back enters the queue and is from then on an ordinary write. A later
-host write to the line records it as its blocker, and it is never dropped,
-also not when a retry returns it. The step reports ``MNT_WRITTEN``, or
+A step (``mnt_req_i``) takes a free entry k of the 64-entry step table and line
+k of the maintenance data buffer, and keeps both until it reports its result.
+The table entry holds the line address, the step's kind, a dirty bit and the
+flags of the read data. A step is accepted only when a maintenance read entry
+is free as well, and its read enters the read side in that entry. The read is
+issued with ``maint`` set and ``slot`` = k, and every maintenance column
+command carries the step's kind (host column commands carry kind 0). The read
+entry is free again when the read retires.
+
+When the data path writes line k (``mdb_wr_valid_i``), the write-back joins a
+queue of waiting write-backs in arrival order, with the cycle of its arrival as
+its age stamp. It takes no write entry yet. A write batch drains the waiting
+write-backs from the head of that queue, one per cycle, and each one takes a
+free maintenance write entry at that point. The dirty check is made there: if a
+host write to the line was enqueued after the step's read, while the read was
+in flight, while the write-back waited, or in the drain cycle itself (the host
+write in the enqueue stage is compared too), the write-back is dropped and the
+step reports ``MNT_DIRTY`` once that host write has retired. Otherwise the
+write-back enters the write side and is from then on an ordinary write. A
+later host write to the line records it as its blocker, and it is never
+dropped, also not when a retry returns it. The step reports ``MNT_WRITTEN``, or
 ``MNT_UE`` for a line that read uncorrectable, when its write-back retires. A
 rebuild step still writes an uncorrectable line back, with poison, so it reads
 UE until a host writes it. A patrol or demand scrub step that reads
-uncorrectable writes nothing and reports ``MNT_UE`` as soon as its data has
-arrived. The poison flag travels in the top bit of ``sched_col_t.slot`` of the
-maintenance WR, since the data buffer needs only five slot bits.
+uncorrectable never waits, writes nothing and reports ``MNT_UE`` as soon as
+its data has arrived. The poison flag travels in the top bit of
+``sched_col_t.slot`` of the maintenance WR, next to the six bits of the data
+buffer line.
+
+Note that a host write to the line of a waiting write-back finds no write to
+block on, because the write-back is not in the queue yet. The dirty bit is
+what keeps the host write from being overwritten, so the table entry must stay
+until the drain. For example, a walk read of line L returns and its
+write-back waits for a batch. A host write to L enqueued 20 cycles later sets
+the dirty bit, and when the batch reaches the write-back it is dropped. A host
+write enqueued one cycle after the drain finds the write-back in the queue and
+waits for it.
 
 Steps are admitted at a bounded rate (the walk by its token bucket, scrub by
 its interval), so their entries outrank host requests younger than
@@ -332,35 +360,57 @@ candidate of its bank, and in stage 2 it carries the over-age class. A
 step's read therefore waits only for bank timing, and its write-back only for
 the next write batch, never behind a full host queue.
 
-The data buffer is 30 lines of 2048 bits behind ``sf_ram_1r1w``. ``sf_issue``
+The data buffer is 64 lines of 2048 bits behind ``sf_ram_1r1w``. ``sf_issue``
 reads it with ``mdb_rd_en_i`` and gets the line in the next cycle.
 
 Sizing
 ------
 
-A step holds its slot from acceptance to its result, so by Little's law the
-slots in use equal the step rate times the step lifetime. At the largest
-share (SHARE 64, a step every four cycles per group) the lifetime is the read
-(queue wait, then RD to data at the buffer, about 35 cycles with the reset
-latencies), the wait for a batch, and the write (queue wait in the batch,
-then WR to retirement after ``alert_window``, about 30 cycles).
+A step holds its table entry and data buffer line from acceptance to its
+result, so by Little's law the entries in use equal the step rate times the
+step lifetime. At the largest share (SHARE 64, a step every four cycles per
+group) the lifetime is the read (queue wait, then RD to data at the buffer,
+about 35 cycles with the reset latencies), the wait in the table for a batch,
+and the write (queue wait in the batch, then WR to retirement after
+``alert_window``, about 30 cycles).
 
-The write-back trigger sets the batch spacing. With host reads only, a batch
-starts when 15 write-backs are pending, which at one every four cycles is
-every 60 cycles, so a pair of turnarounds (9 to 12 cycles at DDR5-6400) comes
-at most once every 60 cycles. A write-back waits 30 cycles for its batch on
-average and up to 60, which gives a mean lifetime of about 95 cycles and 24
-slots in use on average (0.25 x 95). The peak comes at a batch start: the 15
-waiting write-backs, about 9 steps whose reads are in flight (0.25 x 35) and
-the last write-backs of the previous batch still waiting for retirement,
-which the 30 slots and 30 buffer lines cover. With 24 slots the trigger would
-be 12, a batch every 48 cycles, and the mean alone would take 22 of them.
+=============================== ======= ==========================================
+Resource                        Per     Sized for
+                                group
+=============================== ======= ==========================================
+step table, data buffer lines   64      about 50 steps in flight at 0.25 steps per
+                                        cycle and a lifetime of about 200 cycles
+maintenance read entries        32      the reads in flight, about 9 (0.25 x 35)
+                                        with room for slower reads
+maintenance write entries       32      one batch of 30 write-backs, plus those
+                                        of the last batch inside ``alert_window``
+write-back trigger              30      a pair of turnarounds at most once every
+                                        120 cycles at a 50% share
+=============================== ======= ==========================================
 
-These figures are estimates from the reset latencies. The step lifetime can
-be printed in simulation with ``+sched_stats``, per window of 4096 cycles and
-per scheduler: steps completed, mean and peak slots in use, the lifetime from
-Little's law and the number of write batches. It has not yet been measured at
-the top level with this sizing.
+With host reads only, a batch starts when 30 write-backs wait, which at one
+every four cycles is every 120 cycles, so a pair of turnarounds (9 to 12 cycles
+at DDR5-6400) costs under 10% of the data bus. A write-back waits 60 cycles
+for its batch on average and up to 120.
+
+The step lifetime is printed in simulation with ``+sched_stats``, per window
+of 4096 cycles and per scheduler: steps completed, mean and peak table entries
+in use, the lifetime from Little's law and the number of write batches. In
+``test_rebuild_share`` (seed 73, run by ``make test-top``, statistics added by
+hand) under saturated random host traffic the figures per window are:
+
+======= ============== ============== ================= ===============
+SHARE   steps          entries in     peak entries      lifetime
+        per window     use (mean)     in use            (cycles)
+======= ============== ============== ================= ===============
+13      182 to 215     20 to 24       35 to 38          439 to 523
+32      473 to 519     31 to 35       44 to 55          257 to 279
+64      552 to 634     39 to 47       60 to 64          254 to 333
+======= ============== ============== ================= ===============
+
+The lifetime at SHARE 64 is longer than the estimate above, mostly from the
+wait for a batch, so the table fills and the walk reaches about 0.14 lines per
+cycle per group in that test instead of 0.25 (see Known issues).
 
 Refresh unit
 ============
@@ -455,11 +505,14 @@ the pick about every 2,000 cycles and return everything in the window. The
 ``retry_write`` runs start a retry shortly after write commands, so that
 returned writes are common. The ``collide`` run is a random run that offers
 a maintenance step in 20% of cycles, the highest rate the random runs draw.
-In every cycle in which a step's data arrives and a write-back is due, it
-sends a host read of that step's line when the read port is ready and a
-return slot is free, so that the read and the write-back meet in the enqueue
-stage and the read must wait for the write-back's WR. It fails when it sent
-no such read (it sends 586 on its seed). The ``late_enable`` runs hold ``CTRL.ENABLE``
+In a quarter of the cycles in which write-backs wait in the step table, it
+sends a host read of the oldest one's line, so that some reads meet the
+write-back in the enqueue stage in the cycle a batch drains it and must wait
+for its WR. One host write in eight goes to the line of a waiting write-back,
+which must then be dropped. The testbench sees the drain in the scheduler's
+maintenance unit and decides from its own record of host writes whether the
+write-back is dirty. The run fails when no read met a drain or no host write
+went to a waiting line. The ``late_enable`` runs hold ``CTRL.ENABLE``
 clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
 

@@ -301,8 +301,10 @@ Task             Property                          Engine            Bound      
 ================ ================================= ================= ============= ======
 maint/prove      dirty check of maintenance        abc pdr           unbounded     PASS
                  write-backs
-maint/cover      dirty drop, poison write-back     smtbmc bitwuzla   12 cycles     PASS
-                 and slot reuse are reachable
+maint/cover      dirty drops (during the wait and  smtbmc bitwuzla   12 cycles     PASS
+                 in the drain cycle), poison
+                 write-back and slot reuse are
+                 reachable
 ecc/single       one failed device corrected in    smtbmc bitwuzla   5 cycles      PASS
                  every codeword
 ecc/marks        two marked devices corrected      smtbmc bitwuzla   5 cycles      PASS
@@ -329,37 +331,45 @@ Maintenance write-back
 A maintenance step (patrol scrub, demand scrub or rebuild walk step) reads a
 line and writes the corrected line back. A host write to that line enqueued
 after the step's read must win, so the write-back is dropped. We prove this
-where it is decided. The write-back enters the write queue in the cycle after
-its read data reaches the maintenance data buffer, which is ``wb_valid_o``
-without ``wb_drop_o`` in ``sf_sched_maint``. From then on every later host
-write to the line takes the write-back as its blocker and lands after it, so
-that cycle is the last one in which a newer host write could be overtaken.
+where it is decided. After its read data arrives the write-back waits in the
+step table for a write batch, and it enters the write queue in the cycle the
+batch drains it, which is ``wb_valid_o`` without ``wb_drop_o`` in
+``sf_sched_maint``. While it waits, a host write to the line finds no write to
+block on, so only the step's dirty flag protects it. From the drain on every
+later host write to the line takes the write-back as its blocker and lands
+after it, so the drain cycle is the last one in which a newer host write could
+be overtaken.
 
 "After the step's read" means in a later enqueue cycle than the read's own. A
 host write enqueued in the same cycle as the read counts as older. The read
 waits for it and returns its data, so writing that data back changes nothing.
-A host write in the decision cycle itself still counts as newer.
+A host write in the drain cycle itself still counts as newer.
 
 The harness ``sf_formal_maint`` watches one step slot, which the solver picks
 and then holds, and records that step's line, its read, its data and every
-host write to its line. It checks the real module with all 24 slots:
+host write to its line. It checks the module at a small size, 4 table entries,
+2 maintenance read entries and 2 maintenance write entries, so that the
+arrival-order queue of waiting write-backs stays within reach of the solver
+(at 8 entries abc pdr had not finished after several minutes). The dirty
+check is the same logic per entry at every size.
 
 ============================== ================================================
 Assertion                      Meaning
 ============================== ================================================
 NoWritebackOverHostWrite_A     the write-back never enters the write queue when
                                a host write to its line was enqueued after its
-                               read, up to and including the decision cycle
-CleanWritebackKept_A           otherwise it always enters, except for a scrub
-                               of a line that read uncorrectable
+                               read, while the read was in flight, while the
+                               write-back waited, or in the drain cycle
+CleanWritebackKept_A           otherwise it always enters
 WritebackLine_A                the write-back carries the step's own line
 ============================== ================================================
 
 Addresses are cut down to the two lowest column bits, so four lines compete
-for the 24 slots. Steps in the other slots, host writes, host write
-retirements and the uncorrectable flag of the read data are left free. Only
-the watched slot's inputs are constrained, and only as the scheduler drives
-them:
+for the table entries. Steps in the other slots, host writes, host write
+retirements, the batches (``drain_i``), the free maintenance read entries and
+the uncorrectable flag of the read data are left free. Only the watched
+slot's inputs and the write retirements are constrained, and only as the
+scheduler drives them:
 
 =============================================== ==============================================
 Assumption                                      Reason
@@ -370,35 +380,41 @@ the step's read is enqueued once, after the     the enqueue stage allocates it i
 step was accepted                               after acceptance
 its read data is written once, after the read   a read returns one stripe, which the module
 was enqueued                                    also asserts (``DataTwice``)
-its write-back retires only while it is in the  the issue stage retires only what it issued
-write queue
+a maintenance write entry retires only while    the issue stage retires only what it issued,
+it holds a write-back                           and the queue shows those entries as in use
 =============================================== ==============================================
 
-The cover task reaches a dropped write-back, a poisoned rebuild write-back
-and a second step in a reused slot, so the assumptions leave those cases
-open.
+The cover task reaches a write-back dropped for a host write during its wait,
+one dropped for a host write in the drain cycle, a poisoned rebuild
+write-back and a second step in a reused slot, so the assumptions leave those
+cases open. A scrub step whose read is uncorrectable never waits, which the
+module asserts in simulation (``DrainIdleStep``).
 
 In simulation ``sf_sched_maint`` carries the first two properties as
 ``WritebackOverHostWrite`` and ``CleanWritebackDropped``. They use a shadow
 of the host writes that is kept apart from the module's own dirty flags, and
 they run in the scheduler bench, in every top-level test and in
-``tb_formal_maint``. That bench drives the harness with random steps on all
-24 slots as the scheduler would (about 15,000 steps, 6,000 of them dropped),
-and the harness adds its own three properties as SVA for one slot.
+``tb_formal_maint``. That bench drives the harness, at the same small size,
+with random steps and random batches as the scheduler would, and the harness
+adds its own three properties as SVA for one slot.
 
-Two planted faults show that both forms catch what they should:
+Three planted faults show that the proof catches what it should. Each was
+applied to a copy of the RTL and run with ``maint/prove``:
 
-============================================== ================================= ===========================
-Fault in ``sf_sched_maint``                    Proof                             Simulation
-============================================== ================================= ===========================
-host write of the decision cycle left out of   NoWritebackOverHostWrite_A fails  WritebackOverHostWrite
-``wb_drop_o``                                  after 5 cycles                    fires in tb_formal_maint
-host write marks a step dirty before its read  CleanWritebackKept_A fails        CleanWritebackDropped
-is queued (``conflict_q`` left out)            after 5 cycles                    fires in tb_formal_maint
-============================================== ================================= ===========================
+=============================================== =====================================
+Fault in ``sf_sched_maint``                     Proof
+=============================================== =====================================
+host write of the drain cycle left out of       NoWritebackOverHostWrite_A fails, 9
+``wb_drop_o``                                   steps
+host writes while the write-back waits not      NoWritebackOverHostWrite_A fails, 11
+compared (``waiting_q`` left out of             steps
+``host_hit``)
+host write marks a step dirty before its read   CleanWritebackKept_A fails, 12 steps
+is queued (``conflict_q`` and ``waiting_q``
+left out of ``host_hit``)
+=============================================== =====================================
 
-The first fault passes all 21 runs of the scheduler bench, which therefore
-does not reach a host write to the line in the decision cycle itself.
+The simulation side of these faults was not rerun with this design.
 
 The proof ends at the write queue. That a host write queued behind the
 write-back lands after it, also when either one is replayed after an alert,
