@@ -4,9 +4,9 @@ module sf_formal_maint
   import sf_sched_pkg::*;
 #(
     parameter  int unsigned LineBits     = 2,
-    parameter  int unsigned Depth        = 8,
-    parameter  int unsigned RdDepth      = 4,
-    parameter  int unsigned WrDepth      = 4,
+    parameter  int unsigned Depth        = 4,
+    parameter  int unsigned RdDepth      = 2,
+    parameter  int unsigned WrDepth      = 2,
     localparam int unsigned StepIdxWidth = $clog2(Depth),
     localparam int unsigned RdEntryWidth = $clog2(RdDepth),
     localparam int unsigned WrEntryWidth = $clog2(WrDepth),
