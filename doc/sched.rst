@@ -517,7 +517,8 @@ clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
 
 The ``aged`` run writes a line in every cycle and reads sequential lines of
-other rows, with ``wr_hi_wm`` 60, ``wr_lo_wm`` 56, ``min_batch`` 4 and an age
+other rows (the writes start 256 rows above the reads, so no read waits on a
+write to its line), with ``wr_hi_wm`` 60, ``wr_lo_wm`` 56, ``min_batch`` 4 and an age
 cap of 128 cycles. Every write batch then takes about eight writes from a full
 write queue while reads wait past the age cap. The run fails when a read
 phase ends with fewer than four minimum batches (16 reads) while a read that

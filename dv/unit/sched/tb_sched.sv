@@ -1545,6 +1545,8 @@ module tb_sched;
       scfg.wr_lo_wm    = 7'd56;
       scfg.age_cap     = 12'd128;
       wr_rate          = 100;
+      // Writes start a row range of their own, so no read ever waits on a write to its line
+      wr_pos           = longint'(1) << 20;
     end else if (onebg) begin
       // ACTs and RDs back to back in bank group 3, and refresh closes right behind the RDs
       set_population(1, 3, 2);
