@@ -395,8 +395,9 @@ In simulation ``sf_sched_maint`` carries the first two properties as
 of the host writes that is kept apart from the module's own dirty flags, and
 they run in the scheduler bench, in every top-level test and in
 ``tb_formal_maint``. That bench drives the harness, at the same small size,
-with random steps and random batches as the scheduler would, and the harness
-adds its own three properties as SVA for one slot.
+with random steps and random batches as the scheduler would (about 11,000
+steps in 50,000 cycles, 6,000 of them dropped), and the harness adds its own
+three properties as SVA for one slot.
 
 Three planted faults show that the proof catches what it should. Each was
 applied to a copy of the RTL and run with ``maint/prove``:
