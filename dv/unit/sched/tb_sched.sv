@@ -259,6 +259,8 @@ module tb_sched;
   int     drain_collisions;
   longint enq_read_line_q;
   longint rd_line_now;
+  int     enq_read_slot_q;
+  int     rd_slot_now;
 
   int     reads_done;
   int     writes_done;
@@ -1030,6 +1032,7 @@ module tb_sched;
         end
         rd_req_valid  = 1'b1;
         rd_line_now   = key(a);
+        rd_slot_now   = free_slot;
         rd_req.addr   = a;
         rd_req.slot   = RrbIdxWidth'(free_slot);
         rd_req.port   = '0;
@@ -1226,6 +1229,9 @@ module tb_sched;
       steps[line].uid           = next_uid;
       wr_state[next_uid]        = 0;
       last_write[line]          = next_uid;
+      // A host read of the line in the enqueue stage, or accepted in this cycle, is younger
+      if (enq_read_line_q == line) rds[enq_read_slot_q].blocker = next_uid;
+      if (rd_line_now == line) rds[rd_slot_now].blocker = next_uid;
       next_uid++;
       steps[line].expect_result = steps[line].ue ? MNT_UE : MNT_WRITTEN;
     end
@@ -1287,6 +1293,7 @@ module tb_sched;
 
     if (enable) check_refresh();
     enq_read_line_q = rd_line_now;
+    enq_read_slot_q = rd_slot_now;
     pick_stop_q2 = pick_stop;
     if (debug && cyc % 500 == 0) show_stuck();
   endtask
@@ -1443,6 +1450,8 @@ module tb_sched;
     drain_collisions = 0;
     enq_read_line_q = -1;
     rd_line_now = -1;
+    enq_read_slot_q = -1;
+    rd_slot_now = -1;
     collisions = 0;
     if (!$value$plusargs("late_enable=%d", late_enable)) late_enable = 0;
     void'($urandom(seed_value));
