@@ -20,27 +20,29 @@ Not working as specified
 
    * - Item
      - Reason
-   * - Rebuild share (design review rows DR-9, RB-1 and RB-5)
-     - test_rebuild_share (seed 73) meets SHARE 13 (0.0506 and 0.0516 lines
-       per cycle against 0.0508) and SHARE 32 (0.1253 and 0.1246 against
-       0.1250), but at SHARE 64 walks 0.1457 and 0.1460 against 0.2500.
-       While the walk runs the data bus is 81 to 83% busy at SHARE 13, 64 to
-       69% at SHARE 32 and 58 to 59% at SHARE 64, against at least 80%.
-       test_rebuild_share_mix (hosts reading and writing half and half)
-       walks 0.1572 and 0.1590 at SHARE 64 with the bus 63% busy. Write-backs
-       now join the write batches, and an admitted step outranks young host
-       requests in both pick stages, so the walk no longer turns the group
-       to writes one write-back at a time. The rest of the gap is the step
-       lifetime. A step holds its entry through its read, the wait for a
-       write-back batch and the turnaround pair, and 24 steps in flight do
-       not cover that at a 50% share. Two attempts made (write-back batching, then the read-phase
-       length under a full write stream).
+   * - Rebuild share at SHARE 64 (design review rows DR-9, RB-1, RB-5, PT-4 and PT-5)
+     - test_rebuild_share (seed 73) meets SHARE 13 (0.0513 and 0.0509 lines
+       per cycle against 0.0508, data bus 90.6% and 89.8% busy) and SHARE 32
+       (0.1244 and 0.1266 against 0.1250, bus 80.5% and 81.2%), but at
+       SHARE 64 walks 0.1431 and 0.1417 against 0.2500 with the bus 79.1%
+       and 78.5% busy. test_rebuild_share_mix (hosts reading and writing half
+       and half) walks 0.1833 and 0.1856 at SHARE 64 with the bus 73.1% and
+       73.5% busy. Write-backs now wait for their batch in a step table of 64
+       per group, and at SHARE 64 a step lives 254 to 333 cycles
+       (``+sched_stats``), so the table is full (60 to 64 steps in flight).
+       Whether the walk's own window of 64 lines limits it as well has not
+       been measured. Three attempts made (write-back batching, the
+       read-phase length under a full write stream, the step table).
    * - Random closed-page lines, one rank
      - test_random_closed_page seed 1 reaches 84.8% of the activate bound
-       against 85% (it reached 88.0% before write-back batching), and seeds
-       2 and 3 (two and four ranks) pass. The seed draws reads only, so the
-       loss is in the read side of the pick and not in the write batches.
-       Not yet investigated.
+       against 85% (86.1% and 83.6% per group), and seeds 2 and 3 (two and
+       four ranks) pass. The seed draws reads only. Its cycle account gives
+       86.0% and 83.5% read bursts and 13.9% and 16.4% of the cycles with
+       requests waiting on timing, and no cycle of turnaround, refresh or
+       missing requests, so the loss is bank and activate timing on the read
+       side of the pick. No small fix was found there. Two attempts made
+       (write-back batching, then the stage-2 hazard state).
+
 Limits of the design
 ====================
 
@@ -72,15 +74,16 @@ Not yet verified or measured
    * - Item
      - Reason
    * - Full rebuild walk at the top level
-     - test_rebuild_full walks the smallest population (2^22 lines per group)
-       under saturated traffic and then runs one patrol pass over all of it.
-       Its flow was checked with ``+FULL_ROW_BITS=4`` (4,096 lines per group),
-       which passed with no mismatch: the walk made 0.063 lines per cycle per
-       group, because one bank in each of two bank groups leaves the data bus
-       16.5% busy, and the pass 0.125. At those rates the full run takes about
-       100 million cycles, or about 30 hours at the 930 cycles per second that
-       the check ran at on a loaded machine, far above the three hours aimed
-       at. It runs in ``make test-long`` and has not ended yet.
+     - test_rebuild_smallest runs in ``make test``. It rebuilds the smallest
+       population the registers take (every POP field at zero, 128 lines per
+       group, below the specified ranges and smaller than any supported
+       device) under saturated random traffic, runs one full patrol pass and
+       checks every line on every DIMM, in about 10 seconds. Its walk
+       crosses no row or bank boundary. test_rebuild_full walks the smallest
+       specified population (2^22 lines per group) in the same way. At the
+       0.063 lines per cycle per group its ``+FULL_ROW_BITS=4`` form made,
+       the full run takes about 100 million cycles, or about 30 hours. It
+       runs in ``make test-long`` and has not ended yet.
    * - Row-hammer thresholds
      - test_row_hammer seeds 11 to 24 (suite) and 31 and 32
        (``make test-long``) cover the ends and the middle of the threshold
@@ -94,9 +97,13 @@ Not yet verified or measured
    * - Formal proofs
      - ``make formal`` proves without a bound (abc pdr) that a maintenance
        write-back never enters the write queue after a host write to its
-       line was enqueued behind its read, and that it is never dropped
-       otherwise. It covers all 24 step slots, with addresses cut to four
-       lines. The channel decoder is checked bounded at depth 5 for one failed
+       line was enqueued behind its read, also while the write-back waits in
+       the step table for its batch, and that it is never dropped otherwise.
+       The proof runs at 4 table entries with 2 maintenance read and 2 write
+       entries and addresses cut to four lines. At 8 entries and at full size
+       abc pdr had not finished after several minutes, so the full size is
+       left to simulation (``tb_formal_maint`` and the scheduler bench's
+       collide run). The channel decoder is checked bounded at depth 5 for one failed
        device in every codeword and for two marked devices. That check covers
        one free input after reset, and that it stands for every input rests on
        the decoder pipeline having no feedback. k-induction, with and without
@@ -112,26 +119,12 @@ Not yet verified or measured
        branches over the whole RTL, and 107 of 111 cover points. The four
        cover points never hit are listed in ``dv/tests/known_issues.txt``
        with their reasons.
-   * - Setup timing at 400 MHz
-     - ``make synth`` times the linked block before placement, with the
-       schedulers entering it as timing models (see Synthesis and timing).
-       On the committed tree before this change it missed 400 MHz by
-       1.77 ns, inside the scheduler. The one-hot selection of the winning
-       entry's fields was a chain through all 152 entries, and the CSR's
-       timing set reached the bank timers by 1.65 ns too late. With the
-       selection built as reductions and the timing set registered inside the
-       scheduler (the scheduler synthesized again, every other unit taken from
-       the run before) the block misses by 285 ps, on the scheduler's path
-       from its row command register through the bank state back into the
-       next row pick (159 failing endpoints in each scheduler). The
-       power-state gate in the sf_top glue missed by 67 ps in that run. It
-       now counts from registered issue flags, which gives it about +373 ps
-       when timed alone, but the block has not been timed again with it.
-       sf_host meets timing alone with +766 ps and every other unit with at
-       least +713 ps. Three rounds of fixes were made. The scheduler has
-       changed since that run (write-back batching, rank busy, the read-phase
-       length and the column exemption of a fresh row), and ``make synth``
-       has not been run on it.
+   * - Setup timing with wires
+     - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
+       placement, where wires have no length and the schedulers enter the
+       linked block as timing models (see Synthesis and timing). Timing with
+       placed cells and routed wires is known only for the units that have
+       been laid out.
    * - Planted faults
      - The table holds 43 rows, numbered up to 57, all run in ``.ci/run``
        (the numbers of rows that left are not used again). Rows 45 to 57 bring
@@ -168,20 +161,14 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
 
    * - Test
      - Reason
-   * - test_seq_throughput
-     - Sequential mix at 81.6% against 85% (see above).
    * - test_rebuild_share
-     - SHARE 64 walks 0.146 against 0.250, and the data bus is 58 to 69%
-       busy while the walk runs at SHARE 32 and 64 (see above).
+     - SHARE 64 walks 0.143 and 0.142 against 0.250, with the data bus 79%
+       busy while the walk runs (see above).
    * - test_rebuild_share_mix
-     - SHARE 64 walks 0.157 against 0.250 with the bus 63% busy (see above).
-   * - test_rb2_full_rate_rebuild
-     - 1.314 lines per cycle against 1.70 beside the rebuild (see above).
+     - SHARE 64 walks 0.183 and 0.186 against 0.250 with the bus 73% busy
+       (see above).
    * - test_random_closed_page seed 1
      - 84.8% of the activate bound against 85% (see above).
-   * - test_kill_channel seed 14
-     - Degraded mean read latency 2.1 cycles above healthy against at most 2
-       (see above).
 
 Specification questions
 =======================

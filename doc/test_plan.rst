@@ -637,7 +637,7 @@ RB-2    test_full_rate, test_rb2_full_rate_rebuild
 RB-3    test_rb3_writeback_batch
 RB-4    test_rb4_rready_low
 RB-5    test_rebuild_share, test_rebuild_share_mix
-PT-1    test_random_params, test_row_hammer, sched_unit random runs
+PT-1    sched_unit onebg_26 and onebg_27, test_random_params, test_row_hammer
 PT-2    test_pt2_walk_writeback, test_pt2_scrub_writeback, test_rb3_writeback_batch
 PT-3    test_pt3_walk_tail
 PT-4    test_rebuild_share (SHARE 64)
@@ -716,7 +716,7 @@ the coverage database.
 Status
 ======
 
-The test lists hold 80 top-level tests, run 134 times on fixed seeds. Every
+The test lists hold 82 top-level tests, run 138 times on fixed seeds. Every
 test that fails is listed with its reason in the known issues, and the
 unit benches under ``make test`` are:
 
@@ -724,7 +724,7 @@ unit benches under ``make test`` are:
 Bench       Tests   Notes
 =========== ======= ================================================
 ecc_unit    8       includes the 400,000 beyond-design trials
-sched_unit  24      includes random legal timing sets
+sched_unit  27      includes random legal timing sets
 host_unit   4
 issue_unit  16
 regs_unit   16      includes join_handshake and player_rewind
