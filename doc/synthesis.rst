@@ -84,24 +84,24 @@ the path group of the paths that end in it.
 Unit         Inst Cells     Logic (um2) Macros Own WNS   Own TNS       Block WNS  Block
                                                 (ps)      (ps)          (ps)       failing
 ============ ==== ========= =========== ====== ========= ============= ========== =========
-sf_sched     2    1,368,622 155,422     32     218       0             met        0
+sf_sched     2    1,421,362 161,920     32     213       0             met        0
 sf_host      1    962,862   120,284     128    816       0             met        0
 sf_ecc_g0    1    193,233   25,166      0      996       0             met        0
 sf_ecc_g1    1    193,235   25,166      0      996       0             met        0
-sf_ras       1    191,760   23,269      0      713       0             met        0
-sf_refresh   2    36,021    4,541       5      1,012     0             122        0
-sf_raim      2    58,938    8,287       0      1,844     0             met        0
-sf_issue     2    74,871    9,328       1      1,301     0             met        0
+sf_ras       1    191,791   23,273      0      713       0             met        0
+sf_refresh   2    37,494    4,622       5      1,013     0             121        0
+sf_raim      2    58,939    8,287       0      1,844     0             met        0
+sf_issue     2    74,872    9,328       1      1,301     0             met        0
 sf_align     2    78,285    10,895      50     1,345     0             met        0
-sf_rebuild   1    12,824    1,599       0      1,021     0             met        0
+sf_rebuild   1    12,847    1,602       0      1,021     0             met        0
 sf_csr       1    10,523    1,328       1      1,261     0             met        0
 sf_top glue  1    503       62          0                              met        0
 ============ ==== ========= =========== ====== ========= ============= ========== =========
 
-The block has 4,798,414 cells, 0.57 mm2 of logic and 305 macros with
-0.07 mm2. The linked run gives a worst slack of +121.9 ps and no failing
+The block has 4,906,898 cells, 0.59 mm2 of logic and 305 macros with
+0.07 mm2. The linked run gives a worst slack of +121.2 ps and no failing
 endpoint, and with the scheduler's own paths added the worst slack is still
-+121.9 ps, because the scheduler's own worst path has +217.6 ps. So the
++121.2 ps, because the scheduler's own worst path has +213.3 ps. So the
 block meets 400 MHz at the slow corner before placement. The worst paths of
 the block run from ``phy_alert_i`` through the issue stage's alert logic
 into the refresh unit, where the 800 ps input budget takes a third of the
@@ -113,7 +113,8 @@ decoded into registered masks, and each candidate looks its own bank up in
 them (see the Scheduler and refresh specification). With that change the
 scheduler's own worst slack went from +60.4 ps to +217.6 ps, measured by two
 ``make synth`` runs on the trees before and after it, and its cell count grew
-by 200,000, the cost of the mask lookups.
+by 200,000, the cost of the mask lookups. The maintenance step table that
+came after it leaves the scheduler at +213.3 ps.
 
 Cells per submodule
 -------------------
@@ -125,30 +126,30 @@ own submodules.
 ================= ==== ========= ================= ==== =========
 sf_sched          Inst Cells     sf_host           Inst Cells
 ================= ==== ========= ================= ==== =========
-sf_sched_queue    2    802,703   sf_host_rd_table  4    394,689
-sf_sched_hazard   1    200,182   sf_host_rd_out    4    158,072
+sf_sched_queue    2    820,606   sf_host_rd_table  4    394,689
+sf_sched_hazard   1    203,338   sf_host_rd_out    4    158,072
 sf_sched_bank     1    102,100   sf_fifo           8    79,220
-sf_sched_enq      1    20,802    sf_host_wr_port   4    67,940
-sf_smear          30   17,830    sf_smear          70   34,750
-sf_sched_maint    1    12,233    sf_map            8    28,811
-sf_onehot_select  4    11,928    sf_host_wr_group  2    25,004
-sf_ffs            13   11,877    sf_ffs            26   20,316
-sf_sched_pick     1    7,461     sf_host_rd_group  2    18,422
-sf_sched_mode     1    2,341     sf_host_pick      18   6,276
-sf_sched          1    1,783     sf_host_free      8    5,014
-sf_sched_rank     1    1,329     sf_onehot_enc     8    1,496
-others            4    197       others            9    436
+sf_sched_maint    1    28,094    sf_host_wr_port   4    67,940
+sf_sched_enq      1    20,814    sf_smear          70   34,750
+sf_smear          34   19,254    sf_map            8    28,811
+sf_ffs            15   13,238    sf_host_wr_group  2    25,004
+sf_onehot_select  4    12,070    sf_ffs            26   20,316
+sf_sched_pick     1    7,543     sf_host_rd_group  2    18,422
+sf_fifo           1    7,231     sf_host_pick      18   6,276
+sf_sched_mode     1    2,376     sf_host_free      8    5,014
+sf_sched          1    1,939     sf_onehot_enc     8    1,496
+others            5    1,525     others            9    436
 ================= ==== ========= ================= ==== =========
 
 Two submodules are above 150,000 cells per instance:
 
-* ``sf_sched_queue`` (about 400,000 cells per side) holds the 158 read or
-  94 write entries with their addresses, blockers and row-hit bits, and an
+* ``sf_sched_queue`` (about 410,000 cells per side) holds the 160 read or
+  96 write entries with their addresses, blockers and row-hit bits, and an
   older-same-bank matrix of N by N bits per side. The matrix lets stage 1
   find every bank's oldest row hit and oldest request with AND-OR
   reductions instead of age compares. Its flops and the per-bank reductions
   over all entries are most of the count.
-* ``sf_sched_hazard`` (200,182 cells) looks up each of the 252 candidates'
+* ``sf_sched_hazard`` (203,338 cells) looks up each of the 256 candidates'
   registered bank and rank in the busy masks of every bank and rank, which
   is a selection over all banks per mask and candidate. That replaces the
   per-entry address compares against the last two picks, which were the
@@ -169,8 +170,8 @@ is the largest step in each tool, as the table shows, so run it with
 ======== =============== ==================== ===================
 Unit     Yosys           OpenROAD buffering   OpenSTA with model
 ======== =============== ==================== ===================
-sf_sched 14 min, 5.0 GB  9 min, 5.6 GB        3 min, 4.0 GB
-sf_host  7 min, 3.6 GB   6 min, 3.9 GB        1 min, 2.7 GB
+sf_sched 11 min, 5.2 GB  8 min, 5.8 GB        3 min, 4.1 GB
+sf_host  5 min, 3.6 GB   4 min, 3.9 GB        1 min, 2.7 GB
 block                                         2 min, 6.9 GB
 ======== =============== ==================== ===================
 

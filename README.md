@@ -98,7 +98,7 @@ parameter set.
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 90 to 91% and 80 to 81% busy; at SHARE 64 0.1431 and 0.1417 lines per cycle against 0.2500 with the bus 79% busy (0.1833 and 0.1856 with the bus 73% busy when hosts read and write half and half), missed | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
-| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | SYNTHPLACEHOLDER | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +213.3 ps; every unit synthesized from the current RTL | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | sf_rebuild routed with no DRC violation, setup +337.5 and +596.8 ps, hold +16.2 and +18.3 ps at the slow and fast corners, and its routed netlist leaves reset with every output known; the other units not yet laid out | `make pnr` (PNR_UNIT=sf_rebuild) |
 
 | Check | Result |
