@@ -138,15 +138,21 @@ Not yet verified or measured
        not proved equivalent. Rows 23 and 36 are proved equivalent by eqy.
        Every other row is killed by its named run.
    * - Place and route
-     - ``make pnr`` has laid out sf_rebuild (``PNR_UNIT=sf_rebuild``): 7,260
-       cells, routed with no open net and no DRC violation, setup slack
-       +337.5 ps at the slow and +596.8 ps at the fast corner, hold slack
-       +16.2 and +18.3 ps, and its routed netlist leaves reset with every
-       output known in Icarus. sf_csr was stopped in detailed routing, and
-       sf_refresh and the units above 40,000 cells have not been laid out.
-       Their queue depths are package constants, so no reduced-size variant
-       of them can be built yet. A top-level test on the synthesized netlist
-       of about 4.1 million cells is not run.
+     - ``make pnr`` has routed sf_csr, sf_rebuild and sf_refresh at full size
+       and one channel's decoder of sf_ecc with no open net and no DRC
+       violation, meeting setup and hold at both corners, and each routed
+       netlist leaves reset from X with every control output known in
+       Icarus (see Synthesis and timing). sf_refresh met setup on its
+       second run, after its settings were registered on entry. sf_issue and
+       sf_align have reduced sizes (``ReplayEntries`` 16, ``RecordDepth``
+       16) but have not been laid out for want of machine time. sf_raim
+       (58,938 cells), sf_ras (104,512 cells at 8 log entries, most of it
+       per-device state) and sf_host (314,451 cells at the reduced depths,
+       most of it line-wide port registers) stay above 40,000 cells at any
+       depth and have not been laid out. The scheduler's depths are package
+       constants, so no reduced scheduler and no reduced sf_top can be
+       built, and no synthesized sf_top has run a top-level test at gate
+       level.
 
 Failing tests
 =============

@@ -374,7 +374,7 @@ Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     
 sf_csr     10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
 sf_rebuild 11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
 sf_ecc_dec 27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      23.0  28    9.3
-sf_refresh 31,715 5      3,828 48.9 0     0   -47.3  -807.0 69.6  402.5  0      16.2  29    10.0
+sf_refresh 32,230 5      3,899 48.7 0     0   75.5   0      69.1  562.4  0      2.8   32    9.9
 ========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
 sf_csr is routed with no open net and no DRC violation and meets setup and
@@ -401,17 +401,17 @@ worst setup path runs from ``marks_i`` into the stage 1 registers. Its
 routed netlist passes the reset check, with ``status_o`` known on each of
 the 32 cycles after reset and the corrected burst ``data_o`` taken as data.
 
-sf_refresh (``NUM_CORES=5``) is routed with no open net and no DRC
-violation and meets hold at both corners and setup at the fast corner, but
-misses setup at the slow corner by 47.3 ps on 24 bits of
-``refresh_req_o``. Each failing path is combinational through the unit,
-from ``refresh_cfg_i`` (``raa_imt``) through a 10-bit compare chain to the
-RFM request of ``refresh_req_o``, and takes 897 ps against the 850 ps that
-the two port budgets leave. In the block the threshold is a register
-output of sf_csr and the request goes on into the scheduler, so the
-budgets stand for real logic on both sides. The routed netlist
+sf_refresh (``NUM_CORES=4``) is routed with no open net and no DRC
+violation and meets setup and hold at both corners. Its worst setup path
+runs from ``row_issue_i`` into the activation counts. Its routed netlist
 passes the reset check with the five fakeregfile models, every output known
-on each of the 32 cycles after reset.
+on each of the 32 cycles after reset. This is the second run. The first,
+with the settings used straight from the ports, missed setup at the slow
+corner by 47.3 ps on 24 bits of ``refresh_req_o``, each path combinational
+from ``refresh_cfg_i`` (``raa_imt``) through a 10-bit compare to the RFM
+request, 897 ps against the 850 ps that the two port budgets leave. The
+unit now registers its population and refresh settings on entry, which
+takes those paths off the ports.
 
 Not run
 -------

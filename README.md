@@ -72,8 +72,8 @@ at 400 MHz on ASAP7 for DDR5-6400.
   command lists.
 
 The Known issues document lists what misses its target or is not yet
-measured, among them the rebuild share at 50%, the sequential mix, setup
-timing and the layout of the larger units.
+measured, among them the rebuild share at 50%, random closed-page lines with
+one rank and the layout of the larger units.
 
 ## Measured results
 
@@ -99,7 +99,23 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 90 to 91% and 80 to 81% busy; at SHARE 64 0.1431 and 0.1417 lines per cycle against 0.2500 with the bus 79% busy (0.1833 and 0.1856 with the bus 73% busy when hosts read and write half and half), missed | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +213.3 ps; every unit synthesized from the current RTL | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | sf_rebuild routed with no DRC violation, setup +337.5 and +596.8 ps, hold +16.2 and +18.3 ps at the slow and fast corners, and its routed netlist leaves reset with every output known; the other units not yet laid out | `make pnr` (PNR_UNIT=sf_rebuild) |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | four units routed clean and timed at both corners, see the layout table below; the others not laid out | `make pnr` |
+
+Layout of the units, each routed alone from one config and SDC with no open
+net and no DRC violation, slack in picoseconds at the slow and fast corners,
+measured by `make pnr` with `PNR_UNIT` set to the unit:
+
+| Unit | Size | Cells | Setup slow / fast | Hold slow / fast | Routed netlist from X |
+|---|---|---|---|---|---|
+| sf_csr | full | 10,412 | +1066.0 / +1380.0 | +35.6 / +5.3 | every control output known after reset |
+| sf_rebuild | full | 11,648 | +152.9 / +532.9 | +45.1 / +18.5 | every output known after reset |
+| sf_refresh | full | 32,230 | +75.5 / +562.4 | +69.1 / +2.8 | every output known after reset |
+| sf_ecc_dec | one channel's decoder of sf_ecc | 27,461 | +752.4 / +1224.0 | +54.7 / +23.0 | every control output known after reset |
+| sf_issue, sf_align | reduced (`ReplayEntries` 16, `RecordDepth` 16) | not laid out | | | |
+| sf_raim, sf_ras, sf_host | above 40,000 cells at any depth | not laid out | | | |
+| sf_sched | depths not yet parameters | not laid out | | | |
+
+No synthesized sf_top, full or reduced, has run a top-level test at gate level.
 
 | Check | Result |
 |---|---|
