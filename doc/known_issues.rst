@@ -43,6 +43,15 @@ Not working as specified
        side of the pick. No small fix was found there. Two attempts made
        (write-back batching, then the stage-2 hazard state).
 
+   * - Scheduler bench, closed-page runs
+     - closed_1rank, closed_2rank and closed_4rank give 95.7%, 96.8% and
+       96.0% of the activate bound, against 96.1%, 97.5% and 96.5% before
+       the step table (and the same before and after the stage-2 hazard
+       state). The target of 85% is met. The bench's random stream changed
+       with the step table, because maintenance entries are now mapped
+       apart from step slots, and how much of the drop is the stream and
+       how much the scheduler has not been separated.
+
 Limits of the design
 ====================
 
@@ -115,10 +124,8 @@ Not yet verified or measured
        assertions and the testbench's replay check).
    * - Coverage
      - The ``.ci/run`` on eight cores built every bench and the top-level
-       suite with coverage on and measured 98.9% of lines and 97.7% of
-       branches over the whole RTL, and 107 of 111 cover points. The four
-       cover points never hit are listed in ``dv/tests/known_issues.txt``
-       with their reasons.
+       suite with coverage on and measured 99.0% of lines and 98.0% of
+       branches over the whole RTL, and 112 of 112 cover points.
    * - Setup timing with wires
      - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
        placement, where wires have no length and the schedulers enter the
@@ -136,7 +143,10 @@ Not yet verified or measured
        DDR5 timing set; write-data lanes loaded while their enable is low,
        which the PHY never samples). They are faults a test can't reach,
        not proved equivalent. Rows 23 and 36 are proved equivalent by eqy.
-       Every other row is killed by its named run.
+       Every other row is killed by its named run in the ``.ci/run`` of the
+       current tree. Rows 31 and 32 moved onto rewritten lines with their
+       operators when the step table was added (see the planted-fault
+       table's notes).
    * - Place and route
      - ``make pnr`` has routed sf_csr, sf_rebuild and sf_refresh at full size
        and one channel's decoder of sf_ecc with no open net and no DRC

@@ -88,7 +88,7 @@ parameter set.
 | Sequential single-ID read stream, data-bus use per group | at least 85% | 94.2% and 94.2% | `make test` (test_dr2_same_id) |
 | Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.5%, 100.0% and 89.6% | `make test` (test_seq_throughput) |
 | Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 84.8%, 88.7% and 88.7%, one rank missed | `make test` (test_random_closed_page) |
-| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 96.1%, 97.5% and 96.6% | `make test` (sched_unit) |
+| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 95.7%, 96.8% and 96.0% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
 | The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.820, with the walk at 0.2530 and 0.2525 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
 | Degraded throughput against healthy, saturated reads | within 2% | 104.0% (garbage channel killed), 104.0% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
@@ -121,11 +121,11 @@ No synthesized sf_top, full or reduced, has run a top-level test at gate level.
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 16, rebuild 1, regs 16 and sched 24 runs); 122 of 128 top-level runs pass, and the six that fail are listed known issues (test_seq_throughput, test_rebuild_share, test_rebuild_share_mix, test_rb2_full_rate_rebuild, test_random_closed_page seed 1, test_kill_channel seed 14) |
+| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 16, rebuild 1, regs 16 and sched 27 runs); 135 of 138 top-level runs pass, and the three that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_random_closed_page seed 1) |
 | `make mutants` | the whole table of 43 rows: 39 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers; rows 45 to 57 bring back the faults of rows that had left the table |
-| coverage (in `make ci`) | 98.9% of lines, 97.7% of branches and 107 of 111 cover points over every bench and the top-level suite; the four missed cover points are listed |
+| coverage (in `make ci`) | 99.0% of lines, 98.0% of branches and 112 of 112 cover points over every bench and the top-level suite |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
-| `make formal` | maintenance write-back dirty check proved without a bound; replay buffer proved without a bound to neither drop nor duplicate a command (depth 4); decoder check of depth 5 passes for one failed device and for two marked devices; the SVA forms pass in Verilator |
+| `make formal` | maintenance write-back dirty check proved without a bound, also while a write-back waits in the step table for its batch (4 table entries, 2 maintenance read and 2 write entries); replay buffer proved without a bound to neither drop nor duplicate a command (depth 4); decoder check of depth 5 passes for one failed device and for two marked devices; the SVA forms pass in Verilator |
 
 ## Running
 
@@ -172,12 +172,13 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 
 | CI run, clean clone, empty HOME | Target | Wall time | CPU time |
 |---|---|---|---|
-| eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 14.1 minutes (844 s) | 91 minutes |
-| two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 45.9 minutes (2753 s) | 92 minutes |
+| eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) | 74 minutes |
+| two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 45.9 minutes (2753 s) on an earlier tree | 92 minutes |
 
-Both runs passed with 305 passed and 0 failed. During the first 17 minutes
-of the two-core run the other six cores ran a second `.ci/run` of the same
-tree (`JOBS=6 taskset -c 2-7`, 1030 s).
+The eight-core run of the current tree passed with 321 passed and 0 failed.
+The two-core run was measured on an earlier tree with 305 checks, before the
+scheduler's step table and the tests added with it, and has not been
+repeated on the current tree.
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
 hand. The full rebuild walk takes about 100 million cycles, more than a day,
