@@ -397,7 +397,10 @@ a 50% share.
        a write entry or is dropped, and a host write enqueued in that same
        cycle is compared too.
      - test_pt2_walk_writeback, test_pt2_scrub_writeback (host writes swept
-       from the maintenance read to past the batch), test_rb3_writeback_batch
+       from the maintenance read to past the batch), test_rb3_writeback_batch,
+       sched_unit collide_24 (host writes to waiting write-backs), and the
+       maintenance proof of ``make formal``, which covers the wait in the
+       step table at a reduced size
    * - PT-3
      - The batch trigger counts write entries or sees no age. At the end of
        a walk fewer than 30 write-backs wait forever with the hosts idle or

@@ -31,7 +31,11 @@ Not working as specified
        per group, and at SHARE 64 a step lives 254 to 333 cycles
        (``+sched_stats``), so the table is full (60 to 64 steps in flight).
        Whether the walk's own window of 64 lines limits it as well has not
-       been measured. Three attempts made (write-back batching, the
+       been measured. The cycle account of group 0 while the walk runs at
+       SHARE 64 gives 64.7% read bursts, 14.4% write bursts, 8.1%
+       turnaround, 12.8% waiting on timing and no cycle of refresh or
+       missing requests, with write batches of 25.5 bursts on average and
+       5.65 turnaround pairs per 1,000 cycles. Three attempts made (write-back batching, the
        read-phase length under a full write stream, the step table).
    * - Random closed-page lines, one rank
      - test_random_closed_page seed 1 reaches 84.8% of the activate bound
