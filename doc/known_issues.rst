@@ -87,16 +87,19 @@ Not yet verified or measured
    * - Item
      - Reason
    * - Full rebuild walk at the top level
-     - test_rebuild_smallest runs in ``make test``. It rebuilds the smallest
-       population the registers take (every POP field at zero, 128 lines per
-       group, below the specified ranges and smaller than any supported
-       device) under saturated random traffic, runs one full patrol pass and
-       checks every line on every DIMM, in about 10 seconds. Its walk
-       crosses no row or bank boundary. test_rebuild_full walks the smallest
-       specified population (2^22 lines per group) in the same way. At the
-       0.063 lines per cycle per group its ``+FULL_ROW_BITS=4`` form made,
-       the full run takes about 100 million cycles, or about 30 hours. It
-       runs in ``make test-long`` and has not ended yet.
+     - test_rebuild_boundaries runs in ``make test``. It rebuilds two DIMMs
+       of two ranks with two bank groups of two banks and two rows per bank
+       (``ROW_BITS`` 1, below the specified range, 4,096 lines per group)
+       under saturated random traffic, with write-CRC alerts on walk writes
+       and host writes racing walk steps, so each walk crosses every row,
+       bank, bank-group, rank and DIMM boundary. It then runs one full patrol
+       pass and checks every line on every DIMM, in about 79,000 cycles.
+       test_rebuild_smallest does the same at one row of 128 lines per group.
+       test_rebuild_full walks the smallest specified population (2^22 lines
+       per group, 2^14 rows per bank) in the same way. At the 0.085 lines per
+       cycle per group its ``+FULL_ROW_BITS=4`` form made, the full run takes
+       about 80 million cycles, or more than a day. It runs in
+       ``make test-long`` and has not ended yet.
    * - Row-hammer thresholds
      - test_row_hammer seeds 11 to 24 (suite) and 31 and 32
        (``make test-long``) cover the ends and the middle of the threshold

@@ -128,16 +128,23 @@ test_rebuild_saturated       a channel killed, its DIMM replaced by one holding 
                              pool lines below it hold their data on all five channels and read back
                              correctly, and a patrol pass started by ``PATROL_CMD`` finds no parity
                              mismatch.
-test_rebuild_full            the smallest population (one rank, two bank groups, one bank, 14 row
-                             bits, 2^22 lines per group), every line a valid stripe before the kill
-                             (the zero-fill stripe with its address key, or host data), the new DIMM
-                             holding garbage. Both walks run to their end at SHARE 64 under saturated
-                             random traffic on all four ports, then one patrol pass started by
-                             ``PATROL_CMD`` covers the population: REBUILD_DONE, HEALTHY, ``WALK_POS``
-                             all ones, PATROL_STEPS up by exactly the line count, PATROL_MISMATCH
-                             zero, and every line on every DIMM holds the XOR of its data bursts as
-                             its parity burst and its host data or the zero fill. Runs in
-                             ``make test-long``.
+test_rebuild_full            the smallest specified population: one rank, two bank groups of one bank
+                             (two banks per group), 2^14 rows per bank and 2^22 lines per group.
+                             Every line is a valid stripe before the kill (the zero-fill stripe with
+                             its address key, or host data), and the new DIMM holds garbage. Both
+                             walks run to their end at SHARE 64 under saturated random traffic on
+                             all four ports, then one patrol pass started by ``PATROL_CMD`` covers
+                             the population: REBUILD_DONE, HEALTHY, ``WALK_POS`` all ones,
+                             PATROL_STEPS up by exactly the line count, PATROL_MISMATCH zero, and
+                             every line on every DIMM holds the XOR of its data bursts as its parity
+                             burst and its host data or the zero fill. Runs in ``make test-long``.
+                             Its ``+FULL_ROW_BITS=4`` form (4,096 lines per group) walks 0.085 lines
+                             per cycle per group and patrols 0.14, so the full run takes about 80
+                             million cycles, 50 million of them in the walk. In the suite,
+                             test_rebuild_boundaries takes its place for the walk's carries across
+                             every row, bank, bank-group, rank and DIMM boundary and for its end,
+                             with the same checks. Only this run walks more than two rows per bank
+                             and a population of the specified size.
 test_rebuild_smallest        the flow and checks of test_rebuild_full at the smallest population the
                              ``POP`` fields hold, which is below the specification's ranges and
                              smaller than any supported device: every ``POP`` field at zero, so one
@@ -146,6 +153,23 @@ test_rebuild_smallest        the flow and checks of test_rebuild_full at the sma
                              and gone on from the first, with no UE line and no suspect channel, and
                              every line is checked again on every DIMM. The walk crosses no row or
                              bank boundary.
+test_rebuild_boundaries      the flow and checks of test_rebuild_full on two DIMMs of two ranks, two
+                             bank groups of two banks and two rows per bank (``ROW_BITS`` 1), 4,096
+                             lines per group, so that each walk crosses every row, bank, bank-group,
+                             rank and DIMM boundary and ends. ``ROW_BITS`` 1 is below the
+                             specification's range of 14 to 18 and is the smallest setting that
+                             gives a bank two rows. ``POP`` must read back as written, and the cycle
+                             at which each group's watermark leaves each of its eight rows is
+                             printed. While the walk runs, write-CRC errors are aimed at walk writes
+                             (a WR of a line no host has written), one each time both watermarks
+                             have passed another 24th of the walk and a third of them on the rebuilt
+                             channel. At least 12 must be aimed and each must raise an alert. 96
+                             lines per group that the hosts leave alone each get a host
+                             write 0 to 63 cycles after their walk read appears on the PHY. The test
+                             prints how many of these were enqueued (B received) before any WR of
+                             their line followed the walk read, which is a host write between the
+                             walk read and the walk write, and fails when there is none. Every raced
+                             line reads back its newest host data.
 test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data bus) under saturated
                              host traffic (random reads of 64 lines in one row of every bank, 160
                              requests queued per port), whose data-bus use alone is printed first.

@@ -644,9 +644,10 @@ class test_rebuild_full extends test_rebuild_saturated;
   int          full_row_bits = 14;
   longint      walk_limit    = 64'd200_000_000;
   longint      patrol_limit  = 64'd100_000_000;
+  int          end_poll      = 4096;
 
-  // With two banks per group and the hosts taking their share, the walk makes about 0.06
-  // lines per cycle and the patrol pass about 0.12, so the run takes about 100 million cycles
+  // With two banks per group and the hosts taking their share, the walk makes about 0.085
+  // lines per cycle and the patrol pass about 0.14, so the run takes about 80 million cycles
   function new();
     super.new("test_rebuild_full");
     watchdog = 400000000;
@@ -702,9 +703,11 @@ class test_rebuild_full extends test_rebuild_saturated;
     walk_start = env.now();
     env.stats_clear();
     report_progress();
-    wait_end(int'(walk_limit), "full rebuild", 4096);
+    walk_begun();
+    wait_end(int'(walk_limit), "full rebuild", end_poll);
     util[0] = env.utilization(0);
     util[1] = env.utilization(1);
+    walk_ended();
     quiet();
     $display("full rebuild of channel %0d under saturated traffic: %0d lines per group in %0d cycles from the join (%0.4f lines per cycle), data-bus use %0.1f%% and %0.1f%%",
              victim, group_lines(), end_time - walk_start, real'(group_lines()) / real'(end_time - walk_start),
@@ -740,6 +743,13 @@ class test_rebuild_full extends test_rebuild_saturated;
     check_every_line();
     write_pct = 0;
     read_back("after the full rebuild");
+  endtask
+
+  // Stimulus beside the walk, started after the join and stopped before the traffic
+  virtual task walk_begun();
+  endtask
+
+  virtual task walk_ended();
   endtask
 
   // Walk position every two million cycles, so a long run shows where it is
@@ -811,6 +821,235 @@ class test_rebuild_full extends test_rebuild_saturated;
     for (int c = 0; c < 5; c++) if (a[c] != b[c]) return 0;
     return 1;
   endfunction
+endclass
+
+// test_rebuild_full on two DIMMs of two ranks, two bank groups of two banks and two rows per
+// bank, so the walk crosses every row, bank, bank-group, rank and DIMM boundary within the
+// suite's time. Write-CRC errors hit walk writes and host writes race walk steps as it runs.
+class test_rebuild_boundaries extends test_rebuild_full;
+  localparam int BoundaryRowBits   = 1;
+  localparam int BoundaryBankLog2  = 1;
+  localparam int RacesPerGroup     = 96;
+  localparam int RaceDelay         = 64;
+  localparam int AlertsAimed       = 24;
+
+  // Lines that only the races write, and what the PHY showed of each
+  bit        race_target[bit [39:0]];
+  bit        raced[bit [39:0]];
+  longint    walk_rd[bit [39:0]];
+  longint    first_wr[bit [39:0]];
+  sf_axi_txn race_write[bit [39:0]];
+  bit [39:0] race_line[$];
+  longint    race_due[$];
+  bit        racing;
+
+  // Write-CRC errors aimed at walk writes, one each time the watermarks pass another
+  // 24th of the walk
+  bit        armed;
+  int        aimed;
+  int        aimed_victim;
+
+  // Cycle at which each group's watermark first passed each row of each rank
+  longint    row_passed[2][$];
+
+  function new();
+    super.new();
+    name          = "test_rebuild_boundaries";
+    full_row_bits = BoundaryRowBits;
+    walk_limit    = 64'd1_000_000;
+    patrol_limit  = 64'd500_000;
+    end_poll      = 256;
+    watchdog      = 3000000;
+  endfunction
+
+  function void configure();
+    super.configure();
+    env.dcfg.two_dimms = 1;
+    env.dcfg.two_ranks = 1;
+    env.dcfg.bank_log2 = BoundaryBankLog2;
+    env.map.set_layout(env.dcfg.pop(), 0);
+    random_alert_timing();
+  endfunction
+
+  // A RD of a race line before its race is a walk read, because no host reads or writes those
+  // lines until then. A WR of a line no host has written is a walk write.
+  local function void watch_commands();
+    phy_col_t   col;
+    dram_addr_t addr;
+    bit [39:0]  line;
+    int         ref_chan;
+    int         target_chan;
+    ref_chan = reference_channel(chan);
+    if (ref_chan < 0) return;
+    for (int g = 0; g < 2; g++) begin
+      col = env.phy_vif[ref_chan].col[g];
+      if (col.op != COL_RD && col.op != COL_WR) continue;
+      addr      = '0;
+      addr.rank = col.rank;
+      addr.bg   = col.bg;
+      addr.bank = col.bank;
+      addr.col  = col.col;
+      addr.row  = RowWidth'(env.phy[ref_chan].dimm[g].bank_row[col.rank][col.bg][col.bank]);
+      line      = env.map.encode(1'(g), addr);
+
+      if (col.op == COL_WR) begin
+        if (walk_rd.exists(line) && !first_wr.exists(line)) first_wr[line] = env.now();
+        if (armed && !env.sb.lines.exists(line)) begin
+          target_chan = (aimed % 3 == 0) ? chan : random_channel(chan);
+          env.phy[target_chan].dimm[g].inject_write_crc();
+          armed = 0;
+          aimed++;
+          if (target_chan == chan) aimed_victim++;
+        end
+        continue;
+      end
+
+      if (!racing || !race_target.exists(line) || raced.exists(line)) continue;
+      raced[line]   = 1;
+      walk_rd[line] = env.now();
+      race_line.push_back(line);
+      race_due.push_back(env.now() + longint'($urandom % RaceDelay));
+    end
+  endfunction
+
+  local function void send_races();
+    for (int i = race_line.size() - 1; i >= 0; i--) begin
+      bit [39:0] line;
+      if (race_due[i] > env.now()) continue;
+      line             = race_line[i];
+      stamped[line]    = stamped_data(line);
+      race_write[line] = env.write_line(int'($urandom % 4), line, random_id(), stamped[line]);
+      race_line.delete(i);
+      race_due.delete(i);
+    end
+  endfunction
+
+  local function void watch_walk(bit [31:0] pos[2]);
+    longint row_lines;
+    longint rows;
+    longint index;
+    longint slowest;
+    row_lines = longint'(1) << (ColWidth + bank_bits() + bg_bits());
+    rows      = longint'(env.map.ranks()) << row_bits();
+    slowest   = group_lines();
+    for (int g = 0; g < 2; g++) begin
+      index = walk_index(pos[g]);
+      if (index < slowest) slowest = index;
+      while (row_passed[g].size() < rows && index >= longint'(row_passed[g].size() + 1) * row_lines)
+        row_passed[g].push_back(env.now());
+    end
+    if (racing && !armed && aimed < AlertsAimed && slowest >= longint'(aimed) * group_lines() / AlertsAimed)
+      armed = 1;
+  endfunction
+
+  // Race lines spread over the whole population, none of them a line of the host pool
+  function void pick_race_lines();
+    bit     in_pool[bit [39:0]];
+    longint index;
+    int     count;
+    foreach (pool[i]) in_pool[pool[i]] = 1;
+    for (int g = 0; g < 2; g++) begin
+      count = 0;
+      while (count < RacesPerGroup) begin
+        bit [39:0] line;
+        index = longint'({$urandom, $urandom} % group_lines());
+        line  = walk_line(g, index);
+        if (in_pool.exists(line) || race_target.exists(line)) continue;
+        race_target[line] = 1;
+        count++;
+      end
+    end
+  endfunction
+
+  task walk_begun();
+    pick_race_lines();
+    start_watch();
+    racing = 1;
+    fork
+      while (racing || race_line.size() != 0) begin
+        @(posedge env.sys.clk);
+        #1;
+        if (env.sys.rst_n) begin
+          if (racing) watch_commands();
+          send_races();
+        end
+      end
+      while (racing) begin
+        bit [31:0] pos[2];
+        env.fw.read_walk(pos);
+        watch_walk(pos);
+        env.wait_cycles(256);
+      end
+    join_none
+  endtask
+
+  task walk_ended();
+    bit [31:0] pos[2];
+    racing = 0;
+    armed  = 0;
+    env.fw.read_walk(pos);
+    watch_walk(pos);
+    while (race_line.size() != 0) env.wait_cycles(1);
+  endtask
+
+  task body();
+    bit [31:0] pop;
+    sf_axi_txn reads[$];
+    int        between;
+    int        after;
+    int        bad;
+    string     text;
+
+    super.body();
+
+    // The population as the block holds it
+    env.fw.read(SF_REG_POP, pop);
+    $display("population: POP %03h, %0d ranks on %0d DIMMs, %0d bank groups of %0d banks, %0d rows of 128 lines per bank, %0d lines per group",
+             pop, env.map.ranks(), pop[SF_REG_POP_TWO_DIMMS_LSB] ? 2 : 1, 1 << bg_bits(), 1 << bank_bits(),
+             1 << row_bits(), group_lines());
+    if (pop[SF_REG_POP_ROW_BITS_LSB +: SF_REG_POP_ROW_BITS_WIDTH] != 5'(BoundaryRowBits) ||
+        pop[SF_REG_POP_BANK_LOG2_LSB +: SF_REG_POP_BANK_LOG2_WIDTH] != 2'(BoundaryBankLog2) ||
+        !pop[SF_REG_POP_TWO_DIMMS_LSB] || !pop[SF_REG_POP_TWO_RANKS_LSB])
+      sf_tb_report::error($sformatf("POP reads %03h, not the population written", pop));
+    for (int g = 0; g < 2; g++) begin
+      text = "";
+      foreach (row_passed[g][i])
+        text = {text, $sformatf(" %0d", row_passed[g][i])};
+      $display("group %0d watermark left its %0d rows, rank 0 row 0 first, at cycles%s", g,
+               env.map.ranks() << row_bits(), text);
+      if (row_passed[g].size() != env.map.ranks() << row_bits())
+        sf_tb_report::error($sformatf("group %0d watermark seen past %0d of %0d rows", g, row_passed[g].size(),
+                                      env.map.ranks() << row_bits()));
+    end
+
+    // A host write whose B came before any WR of its line after the walk read landed between
+    // the line's walk read and its walk write
+    between = 0;
+    after   = 0;
+    foreach (race_write[line]) begin
+      if (race_write[line].b_time < 0) continue;
+      if (!first_wr.exists(line) || first_wr[line] > race_write[line].b_time) between++;
+      else after++;
+    end
+    $display("host writes racing walk steps: %0d raced of %0d race lines, %0d enqueued between the walk read and the walk write, %0d after the walk write",
+             race_write.size(), race_target.size(), between, after);
+    if (between == 0) sf_tb_report::error("no host write landed between a walk read and its walk write");
+
+    $display("write-CRC errors aimed at walk writes: %0d, %0d of them on the rebuilt channel, %0d write-CRC alerts raised",
+             aimed, aimed_victim, alert_count(1));
+    if (aimed < AlertsAimed / 2 || alert_count(1) < aimed)
+      sf_tb_report::error($sformatf("%0d write-CRC errors aimed at walk writes, %0d raised", aimed, alert_count(1)));
+
+    // The newest host data on every raced line
+    foreach (race_write[line]) begin
+      while (env.agent[reads.size() % 4].pending() > depth) env.wait_cycles(1);
+      reads.push_back(env.read_line(reads.size() % 4, line, random_id()));
+    end
+    env.drain();
+    bad = check_stamped(reads, "raced line after the rebuild");
+    sf_tb_report::info($sformatf("%0d of %0d raced lines read back with their newest host data", reads.size() - bad,
+                                 reads.size()));
+  endtask
 endclass
 
 // Walk progress against SHARE under saturated host traffic
@@ -1647,6 +1886,7 @@ endclass
 function automatic sf_test_base sf_test_create_rebuild(string name);
   test_rebuild_saturated     saturated;
   test_rebuild_full          full;
+  test_rebuild_boundaries    boundaries;
   test_rebuild_share         share;
   test_rebuild_host_wins     host_wins;
   test_rebuild_alert_write   alert_write;
@@ -1658,6 +1898,7 @@ function automatic sf_test_base sf_test_create_rebuild(string name);
   case (name)
     "test_rebuild_saturated":     begin saturated = new(); return saturated; end
     "test_rebuild_full":          begin full = new(); return full; end
+    "test_rebuild_boundaries":    begin boundaries = new(); return boundaries; end
     "test_rebuild_share":         begin share = new(); return share; end
     "test_rebuild_host_wins":     begin host_wins = new(); return host_wins; end
     "test_rebuild_alert_write":   begin alert_write = new(); return alert_write; end

@@ -148,7 +148,7 @@ Prerequisites:
 | `make coverage` | line, branch and cover-point coverage of the unit benches and the top-level suite |
 | `make model` | Murphi models of alert replay and the rebuild watermark |
 | `make formal` | SymbiYosys proof of the maintenance dirty check and bounded check of the channel decoder, with the same properties as SVA in Verilator |
-| `make test-long` | the full rebuild walk of the smallest population (about 100 million cycles, more than a day) and the two longest row-hammer seeds |
+| `make test-long` | the full rebuild walk of the smallest population (about 80 million cycles, more than a day) and the two longest row-hammer seeds |
 | `make beyond-design` | 100,000 beyond-design trials through the AXI ports |
 | `make synth` | every unit synthesized on ASAP7, then linked and timed as one block at the slow corner |
 | `make pnr` | place and route with the stock OpenROAD flow, unit by unit from one config and SDC (`PNR_UNIT` selects the units, `PNR_GATE` those whose routed netlist gets the reset check in Icarus) |
@@ -181,7 +181,7 @@ scheduler's step table and the tests added with it, and has not been
 repeated on the current tree.
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
-hand. The full rebuild walk takes about 100 million cycles, more than a day,
+hand. The full rebuild walk takes about 80 million cycles, more than a day,
 and the 100,000 trials through the ports take five times as long as the
 20,000 of test_beyond_design that the suite runs.
 
