@@ -93,7 +93,7 @@ Not yet verified or measured
        under saturated random traffic, with write-CRC alerts on walk writes
        and host writes racing walk steps, so each walk crosses every row,
        bank, bank-group, rank and DIMM boundary. It then runs one full patrol
-       pass and checks every line on every DIMM, in about 79,000 cycles.
+       pass and checks every line on every DIMM, in about 77,000 cycles.
        test_rebuild_smallest does the same at one row of 128 lines per group.
        test_rebuild_full walks the smallest specified population (2^22 lines
        per group, 2^14 rows per bank) in the same way. At the 0.085 lines per

@@ -138,13 +138,13 @@ test_rebuild_full            the smallest specified population: one rank, two ba
                              PATROL_STEPS up by exactly the line count, PATROL_MISMATCH zero, and
                              every line on every DIMM holds the XOR of its data bursts as its parity
                              burst and its host data or the zero fill. Runs in ``make test-long``.
-                             Its ``+FULL_ROW_BITS=4`` form (4,096 lines per group) walks 0.085 lines
-                             per cycle per group and patrols 0.14, so the full run takes about 80
-                             million cycles, 50 million of them in the walk. In the suite,
-                             test_rebuild_boundaries takes its place for the walk's carries across
-                             every row, bank, bank-group, rank and DIMM boundary and for its end,
-                             with the same checks. Only this run walks more than two rows per bank
-                             and a population of the specified size.
+                             Run by hand on seed 1 with ``+FULL_ROW_BITS=4`` (4,096 lines per
+                             group), it walks 0.085 lines per cycle per group and patrols 0.14, so
+                             the full run takes about 80 million cycles, 50 million of them in the
+                             walk. In the suite, test_rebuild_boundaries takes its place for the
+                             walk's carries across every row, bank, bank-group, rank and DIMM
+                             boundary and for its end, with the same checks. Only this run walks
+                             more than two rows per bank and a population of the specified size.
 test_rebuild_smallest        the flow and checks of test_rebuild_full at the smallest population the
                              ``POP`` fields hold, which is below the specification's ranges and
                              smaller than any supported device: every ``POP`` field at zero, so one
@@ -160,16 +160,17 @@ test_rebuild_boundaries      the flow and checks of test_rebuild_full on two DIM
                              specification's range of 14 to 18 and is the smallest setting that
                              gives a bank two rows. ``POP`` must read back as written, and the cycle
                              at which each group's watermark leaves each of its eight rows is
-                             printed. While the walk runs, write-CRC errors are aimed at walk writes
-                             (a WR of a line no host has written), one each time both watermarks
-                             have passed another 24th of the walk and a third of them on the rebuilt
-                             channel. At least 12 must be aimed and each must raise an alert. 96
-                             lines per group that the hosts leave alone each get a host
-                             write 0 to 63 cycles after their walk read appears on the PHY. The test
-                             prints how many of these were enqueued (B received) before any WR of
-                             their line followed the walk read, which is a host write between the
-                             walk read and the walk write, and fails when there is none. Every raced
-                             line reads back its newest host data.
+                             printed. While the walk runs, a write-CRC error is aimed at a walk
+                             write (a WR of a line no host has written) each time both watermarks
+                             have passed another 24th of the walk, a third of them on the rebuilt
+                             channel. At least 12 must be aimed and each must raise an alert. Of the
+                             lines the hosts leave alone, 96 per group each get a host write 0 to 63
+                             cycles after their walk read appears on the PHY. The test prints how
+                             many of these writes were enqueued (B received) before any WR of their
+                             line followed the walk read, that is between the walk read and the
+                             walk write, and fails when none was. Every raced line reads back its
+                             newest host data. Seed 84 takes 76,900 cycles, 46,000 of them in the
+                             walk, and 143 seconds of one core (``make test``).
 test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data bus) under saturated
                              host traffic (random reads of 64 lines in one row of every bank, 160
                              requests queued per port), whose data-bus use alone is printed first.
@@ -740,7 +741,7 @@ the coverage database.
 Status
 ======
 
-The test lists hold 82 top-level tests, run 138 times on fixed seeds. Every
+The test lists hold 83 top-level tests, run 139 times on fixed seeds. Every
 test that fails is listed with its reason in the known issues, and the
 unit benches under ``make test`` are:
 
