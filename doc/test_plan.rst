@@ -151,8 +151,9 @@ test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data b
                              requests queued per port), whose data-bus use alone is printed first.
                              Over 20,000 cycles of walking, progress within 5% of ``SHARE / 256``
                              lines per cycle and the data bus at least 80% busy, each in each group
-                             and all four figures printed, with the cycle account and the write
-                             batches of the window. Each run ends with a firmware kill of the
+                             and all four figures printed, with the cycle account, the write
+                             batches and the walk's blocked-cause account of the window (see the
+                             data-bus cycle account). Each run ends with a firmware kill of the
                              rebuilt channel, which stops the walk (REBUILD_BUSY clear, DONE clear,
                              KILLED, ERR_REBUILD with DEV 1).
 test_rebuild_share_mix       test_rebuild_share at SHARE 64 with the hosts issuing reads and writes
@@ -174,6 +175,41 @@ test_pt3_walk_tail           a walk at SHARE 64 with the hosts idle (odd seeds) 
                              ``make test-long``, walk the smallest population to its end instead,
                              which must give REBUILD_DONE and HEALTHY within twice the time the
                              share allows.
+test_ms2_last_writeback      the smallest population walked to its end at SHARE 64 with the hosts
+                             idle (odd seeds) or reading only (even seeds). In each group a
+                             write-CRC error is aimed at the walk's last write-back, the first WR
+                             of the one line not yet written back. The age cap starts that batch,
+                             so the alert comes after the group has gone back to reads. The
+                             write-back must be sent again, and the rebuild must end within
+                             ``8 * lines + 4 * AGE_CAP + 8 * ALERT_WINDOW + 4000`` cycles with
+                             REBUILD_DONE, HEALTHY and ``WALK_POS`` all ones. Every line then holds
+                             its host data or the zero fill on every DIMM and pool lines read back.
+test_ms3_second_kill         a firmware kill of a second channel while the walk at SHARE 64 has
+                             steps between their RD and WR (at least one per group), under host
+                             reads and writes of lines outside the walked region. Every walked line
+                             whose RD was sent gets its WR, REBUILD_BUSY clears with DONE clear,
+                             the watermark stays frozen for 2,000 cycles, ERR_REBUILD with DEV 1 is
+                             logged and ``GROUP_IDLE`` is set in both groups. Patrol at INTERVAL 8
+                             then makes 64 steps, and host reads of walked lines, with a failed
+                             device in a channel in service, queue demand scrubs. PATROL_STEPS,
+                             DEMAND_QUEUED and SCRUB_WRITES (after each of the two) must rise, the
+                             walked lines read OKAY with their data, and 48 lines per group from the
+                             frozen watermark on read SLVERR, also after a host rewrite.
+test_ms3_walk_ue_line        eight written lines of the smallest population get two failed devices
+                             on one channel other than the rebuilt one, and the walk at SHARE 64
+                             runs to its end with the hosts idle. REBUILD_DONE and HEALTHY, one
+                             ``ERR_UE`` entry with SOURCE 3 per damaged line naming that channel or
+                             the rebuilt one, a whole stripe stored in place of the damaged burst,
+                             SLVERR on two reads 500 cycles apart, then OKAY with the new data
+                             after a host write.
+test_wb_age_self_refresh     patrol steps over the first written lines of each group with the hosts
+                             idle and AGE_CAP 4095, then rank 0 sent into self-refresh
+                             (``SCHED_SR``) while their write-backs wait for a batch. SRX is sent
+                             once the oldest held write-back has waited 2^16 + 600 cycles, so an
+                             age that wrapped would look younger than AGE_CAP. At least one
+                             write-back must still wait at SRE, every held one must go out exactly
+                             once and within ``XS + 4 * ALERT_WINDOW + 256`` cycles of SRX, and
+                             every line reads back its data.
 test_rb3_writeback_batch     host reads of other lines keep the groups in read mode while a rebuild
                              at SHARE 32 walks written lines, and a host write is sent 0 to 191
                              cycles after half of the walk reads. The WRs on the PHY sort each race
@@ -414,6 +450,18 @@ turnaround pair. The tests give the number of batches, their mean and
 longest length in bursts, the turnaround pairs per 1,000 cycles and the
 data-bus use.
 
+test_rebuild_share and test_rebuild_share_mix add the walk's blocked-cause
+account of the same window, one line per group. It gives the cycles the walk
+ran, the cycles in which it sent a step, and the cycles in which it had a line
+to send but sent none, by cause: tokens short, walk window full, or the
+maintenance port refusing the step. The last is split into step table full,
+no maintenance read entry, and write-backs waiting with no maintenance write
+entry free. The figures come from observation counters that the RTL keeps in simulation
+builds only. The testbench reads them by hierarchical reference
+(``sf_obs_if``) when it is built with ``SF_OBS_COUNTERS`` defined, and
+otherwise prints that the account is not available. The account explains a
+shortfall and decides no result.
+
 Use case 6: alert retry is exact
 --------------------------------
 
@@ -643,6 +691,10 @@ PT-3    test_pt3_walk_tail
 PT-4    test_rebuild_share (SHARE 64)
 PT-5    test_rebuild_share, test_rebuild_share_mix (write batches printed)
 PT-6    test_rb4_rready_low, test_seq_throughput (reset floors and caps)
+MS-1    test_rebuild_share, test_rebuild_share_mix (SHARE 64, with the batches and the
+        blocked-cause account printed)
+MS-2    test_ms2_last_writeback
+MS-3    test_ms3_second_kill, test_ms3_walk_ue_line
 RW-1    test_rw1_older_read
 RW-2    test_rw2_held_read
 RW-3    test_rw3_late_data
@@ -716,7 +768,7 @@ the coverage database.
 Status
 ======
 
-The test lists hold 82 top-level tests, run 138 times on fixed seeds. Every
+The test lists hold 86 top-level tests, run 143 times on fixed seeds. Every
 test that fails is listed with its reason in the known issues, and the
 unit benches under ``make test`` are:
 

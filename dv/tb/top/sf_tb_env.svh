@@ -5,6 +5,7 @@ class sf_tb_env;
   virtual sf_apb_if apb_vif;
   virtual sf_axi_if axi_vif[4];
   virtual sf_phy_if phy_vif[5];
+  virtual sf_obs_if obs_vif;
 
   int unsigned   seed;
   string         tables;

@@ -29,5 +29,6 @@ package sf_tb_pkg;
   `include "sf_tests_host.svh"
   `include "sf_tests_closure.svh"
   `include "sf_tests_writeback.svh"
+  `include "sf_tests_maint.svh"
   `include "sf_tests.svh"
 endpackage

@@ -807,6 +807,7 @@ function automatic sf_test_base sf_test_create(string name);
       if (extra == null) extra = sf_test_create_closure(name);
       if (extra == null) extra = sf_test_create_batch(name);
       if (extra == null) extra = sf_test_create_writeback(name);
+      if (extra == null) extra = sf_test_create_maint(name);
       return extra;
     end
   endcase

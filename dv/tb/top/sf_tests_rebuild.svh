@@ -32,6 +32,11 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
   int        poll_gap = 48;
   int        check_cap = 8192;
 
+  // Observation counters of the walk and the maintenance port at both ends of a window
+  longint    obs_open[2][8];
+  longint    obs_close[2][8];
+  longint    obs_cycles;
+
   function new(string name);
     super.new(name);
   endfunction
@@ -535,6 +540,54 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
     sf_tb_report::info($sformatf("%s: watermark passed %0d lines, %0d parity and %0d data errors found as it passed",
                                  what, lines_passed, parity_errors, value_errors));
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Blocked-cause account of the walk, printed for information and never checked
+  // ---------------------------------------------------------------------------
+
+  function void obs_sample(output longint counts[2][8]);
+    for (int g = 0; g < 2; g++) begin
+      counts[g][0] = env.obs_vif.walk_cycles[g];
+      counts[g][1] = env.obs_vif.walk_steps[g];
+      counts[g][2] = env.obs_vif.blk_tokens[g];
+      counts[g][3] = env.obs_vif.blk_window[g];
+      counts[g][4] = env.obs_vif.blk_sched[g];
+      counts[g][5] = env.obs_vif.mnt_blk_table[g];
+      counts[g][6] = env.obs_vif.mnt_blk_rd_entry[g];
+      counts[g][7] = env.obs_vif.mnt_blk_wb_wait[g];
+    end
+  endfunction
+
+  function void blocked_open();
+    obs_sample(obs_open);
+    obs_cycles = env.now();
+  endfunction
+
+  function void blocked_close();
+    obs_sample(obs_close);
+    obs_cycles = env.now() - obs_cycles;
+  endfunction
+
+  function string cycles_of(longint count);
+    return $sformatf("%0d (%0.1f%%)", count, (obs_cycles > 0) ? 100.0 * real'(count) / real'(obs_cycles) : 0.0);
+  endfunction
+
+  // Cycles of the window in which the walk had a line to send and sent no step, by cause. The
+  // maintenance port refuses a step for a full step table, no free maintenance read entry, or
+  // write-backs waiting with no maintenance write entry free.
+  function void blocked_report(string what);
+    longint delta[8];
+    if (!env.obs_vif.available) begin
+      $display("%s: blocked-cause account not available", what);
+      return;
+    end
+    for (int g = 0; g < 2; g++) begin
+      for (int i = 0; i < 8; i++) delta[i] = obs_close[g][i] - obs_open[g][i];
+      $display("%s, group %0d walk over %0d cycles: running %s, steps taken %s, no step for tokens short %s, walk window full %s, maintenance port refusing %s (step table full %s, no maintenance read entry %s, write-backs waiting with no maintenance write entry free %s)",
+               what, g, obs_cycles, cycles_of(delta[0]), cycles_of(delta[1]), cycles_of(delta[2]), cycles_of(delta[3]),
+               cycles_of(delta[4]), cycles_of(delta[5]), cycles_of(delta[6]), cycles_of(delta[7]));
+    end
+  endfunction
 endclass
 
 // Rebuild under saturated random traffic on all four ports. The walk's first lines are the hot
@@ -891,7 +944,9 @@ class test_rebuild_share extends sf_rebuild_test_base;
       env.fw.read_walk(first);
       t0 = env.now();
       env.stats_clear();
+      blocked_open();
       env.wait_cycles(Window);
+      blocked_close();
       env.fw.read_walk(last);
       t1 = env.now();
       target = real'(shares[s]) / 256.0;
@@ -904,6 +959,7 @@ class test_rebuild_share extends sf_rebuild_test_base;
                100.0 * util[1]);
       env.bus.report($sformatf("SHARE %0d walking", shares[s]));
       env.bus.report_batches($sformatf("PT-5 SHARE %0d walking", shares[s]));
+      blocked_report($sformatf("MS-1 SHARE %0d walking", shares[s]));
       for (int g = 0; g < 2; g++) begin
         if (rate[g] < 0.95 * target || rate[g] > 1.05 * target) begin
           sf_tb_report::error($sformatf("SHARE %0d: group %0d walks %0.4f lines per cycle, more than 5%% from %0.4f",

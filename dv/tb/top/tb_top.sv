@@ -14,6 +14,7 @@ module tb_top;
   sf_apb_if apb_if (.clk(clk));
   sf_axi_if axi_if[NumPorts] (.clk(clk));
   sf_phy_if phy_if[NumChannels] (.clk(clk));
+  sf_obs_if obs_if ();
 
   initial sys_if.cycle = 0;
   always @(posedge clk) sys_if.cycle <= sys_if.cycle + 1;
@@ -205,6 +206,7 @@ module tb_top;
     env.phy_vif[2] = phy_if[2];
     env.phy_vif[3] = phy_if[3];
     env.phy_vif[4] = phy_if[4];
+    env.obs_vif    = obs_if;
 
     test = sf_test_create(name);
     if (test == null) begin

@@ -1,0 +1,48 @@
+// Observation counters of the rebuild walk and the maintenance port, read by hierarchical reference
+
+interface sf_obs_if;
+  bit     available;
+
+  // Free-running counts per group
+  longint walk_cycles     [2];
+  longint walk_steps      [2];
+  longint blk_tokens      [2];
+  longint blk_window      [2];
+  longint blk_sched       [2];
+  longint mnt_blk_table   [2];
+  longint mnt_blk_rd_entry[2];
+  longint mnt_blk_wb_wait [2];
+
+  // The RTL carries these counters only in simulation builds that define them, so without
+  // SF_OBS_COUNTERS nothing here refers into the design and the tests print that the account
+  // is not available.
+`ifdef SF_OBS_COUNTERS
+  localparam bit Available = 1'b1;
+
+  for (genvar g = 0; g < 2; g++) begin : g_group
+    assign walk_cycles[g]      = tb_top.dut.u_rebuild.u_walk.g_walk[g].u_group.obs_walk_cycles;
+    assign walk_steps[g]       = tb_top.dut.u_rebuild.u_walk.g_walk[g].u_group.obs_walk_steps;
+    assign blk_tokens[g]       = tb_top.dut.u_rebuild.u_walk.g_walk[g].u_group.obs_blk_tokens;
+    assign blk_window[g]       = tb_top.dut.u_rebuild.u_walk.g_walk[g].u_group.obs_blk_window;
+    assign blk_sched[g]        = tb_top.dut.u_rebuild.u_walk.g_walk[g].u_group.obs_blk_sched;
+    assign mnt_blk_table[g]    = tb_top.dut.g_group[g].u_sched.obs_mnt_blk_table;
+    assign mnt_blk_rd_entry[g] = tb_top.dut.g_group[g].u_sched.obs_mnt_blk_rd_entry;
+    assign mnt_blk_wb_wait[g]  = tb_top.dut.g_group[g].u_sched.obs_mnt_blk_wb_wait;
+  end
+`else
+  localparam bit Available = 1'b0;
+
+  for (genvar g = 0; g < 2; g++) begin : g_group
+    assign walk_cycles[g]      = 0;
+    assign walk_steps[g]       = 0;
+    assign blk_tokens[g]       = 0;
+    assign blk_window[g]       = 0;
+    assign blk_sched[g]        = 0;
+    assign mnt_blk_table[g]    = 0;
+    assign mnt_blk_rd_entry[g] = 0;
+    assign mnt_blk_wb_wait[g]  = 0;
+  end
+`endif
+
+  assign available = Available;
+endinterface
