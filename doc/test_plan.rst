@@ -179,8 +179,11 @@ test_ms2_last_writeback      the smallest population walked to its end at SHARE 
                              idle (odd seeds) or reading only (even seeds). In each group a
                              write-CRC error is aimed at the walk's last write-back, the first WR
                              of the one line not yet written back. The age cap starts that batch,
-                             so the alert comes after the group has gone back to reads. The
-                             write-back must be sent again, and the rebuild must end within
+                             and with ``WRDATA_LAT`` 19, ``ALERT_WINDOW`` 32 and the latest legal
+                             CRC alert the alert comes after the group has gone back to reads,
+                             which with the hosts reading must show as a host RD between the WR
+                             and the alert in some group. The write-back must be sent again, and
+                             the rebuild must end within
                              ``8 * lines + 4 * AGE_CAP + 8 * ALERT_WINDOW + 4000`` cycles with
                              REBUILD_DONE, HEALTHY and ``WALK_POS`` all ones. Every line then holds
                              its host data or the zero fill on every DIMM and pool lines read back.
@@ -204,10 +207,13 @@ test_ms3_walk_ue_line        eight written lines of the smallest population get 
                              after a host write.
 test_wb_age_self_refresh     patrol steps over the first written lines of each group with the hosts
                              idle and AGE_CAP 4095, then rank 0 sent into self-refresh
-                             (``SCHED_SR``) while their write-backs wait for a batch. SRX is sent
-                             once the oldest held write-back has waited 2^16 + 600 cycles, so an
-                             age that wrapped would look younger than AGE_CAP. At least one
-                             write-back must still wait at SRE, every held one must go out exactly
+                             (``SCHED_SR``) once their read data has returned, while their
+                             write-backs wait for a batch. SRX is sent once the oldest held
+                             write-back has waited 2^16 + 600 cycles, so an age that wrapped
+                             would look younger than AGE_CAP. The test prints how many
+                             write-backs went out before the ``SCHED_SR`` write, between it and
+                             SRE, and after SRX. At least one write-back must still wait at SRE
+                             (the test stops there otherwise), every held one must go out exactly
                              once and within ``XS + 4 * ALERT_WINDOW + 256`` cycles of SRX, and
                              every line reads back its data.
 test_rb3_writeback_batch     host reads of other lines keep the groups in read mode while a rebuild

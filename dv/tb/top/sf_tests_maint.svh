@@ -37,10 +37,16 @@ class test_ms2_last_writeback extends test_rebuild_full;
     watchdog      = 400000;
   endfunction
 
+  // The write-CRC alert as late as the longest window allows, so that it comes well after the
+  // batch of the last write-back has ended
   function void configure();
     super.configure();
-    readers          = !env.seed[0];
-    env.dcfg.bg_log2 = 0;
+    readers                  = !env.seed[0];
+    env.dcfg.bg_log2         = 0;
+    env.dcfg.wrdata_lat      = 19;
+    env.fw.alert_window      = 32;
+    env.dcfg.crc_alert_delay = 12;
+    env.dcfg.crc_alert_pulse = 1 + int'($urandom % 12);
     env.map.set_layout(env.dcfg.pop(), 0);
   endfunction
 
@@ -96,9 +102,11 @@ class test_ms2_last_writeback extends test_rebuild_full;
     longint walk_start;
     int     crc_before;
 
+    // Host writes land before the walk, so that every WR during it is a walk write-back
     boot();
     make_pool(96);
     prefill();
+    settle();
     victim = int'($urandom % 5);
     kill_channel(victim);
     replace_dimms(victim, 0);
@@ -147,6 +155,8 @@ class test_ms2_last_writeback extends test_rebuild_full;
       else if (line_writes[g] < 2)
         sf_tb_report::error($sformatf("group %0d: the last write-back, returned by the retry, was not sent again", g));
     end
+    if (readers && reads_between[0] == 0 && reads_between[1] == 0)
+      sf_tb_report::error("no host RD between the last write-back and its alert in either group, so no group was seen back in read mode");
     if (alert_count(1) - crc_before < 2)
       sf_tb_report::error($sformatf("%0d write-CRC errors raised, 2 aimed", alert_count(1) - crc_before));
 
@@ -230,6 +240,7 @@ class test_ms3_second_kill extends sf_rebuild_test_base;
     bit [31:0] state;
     bit [39:0] others[$];
     bit [39:0] below[$];
+    bit [39:0] above[$];
     sf_axi_txn reads[$];
     sf_axi_txn writes[$];
     longint    steps[2];
@@ -365,9 +376,10 @@ class test_ms3_second_kill extends sf_rebuild_test_base;
     // At or above the frozen watermark every line reads UE, also after a host rewrite
     reads.delete();
     for (int g = 0; g < 2; g++)
-      for (longint i = walk_index(frozen[g]); i < Span && i < walk_index(frozen[g]) + 48; i++)
-        reads.push_back(env.read_line(int'(i % 4), walk_line(g, i), random_id()));
-    foreach (reads[i]) if (i < 16) writes.push_back(env.write_line(i % 4, reads[i].line, random_id(), env.random_line_data()));
+      for (longint i = walk_index(frozen[g]); i < Span && i < walk_index(frozen[g]) + 48; i++) above.push_back(walk_line(g, i));
+    foreach (above[i]) reads.push_back(env.read_line(i % 4, above[i], random_id()));
+    for (int i = 0; i < 16 && i < above.size(); i++)
+      writes.push_back(env.write_line(i % 4, above[i], random_id(), env.random_line_data()));
     env.drain();
     above_ue = 0;
     foreach (reads[i]) begin
@@ -376,7 +388,7 @@ class test_ms3_second_kill extends sf_rebuild_test_base;
                                          reads[i].line, reads[i].resp));
     end
     reads.delete();
-    foreach (writes[i]) reads.push_back(env.read_line(i % 4, writes[i].line, random_id()));
+    for (int i = 0; i < writes.size(); i++) reads.push_back(env.read_line(i % 4, above[i], random_id()));
     env.drain();
     foreach (reads[i])
       if (reads[i].resp != 2'b10)
@@ -434,9 +446,12 @@ class test_ms3_walk_ue_line extends test_rebuild_full;
     int         dev1;
     longint     limit;
 
+    // The writes must have reached the DIMMs before their bursts are damaged
     boot();
     make_pool(96);
     prefill();
+    settle();
+    env.fw.wait_idle();
     victim = int'($urandom % 5);
     kill_channel(victim);
     replace_dimms(victim, 0);
@@ -594,6 +609,10 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
   task body();
     bit [39:0] held[$];
     longint    first_read;
+    longint    last_read;
+    longint    request;
+    int        early;
+    int        flushed;
     longint    release_at;
     longint    latest;
     longint    bound;
@@ -624,23 +643,32 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
     while (read_at.size() < 12 && env.now() - start < 2000) env.wait_cycles(1);
     env.fw.patrol = 0;
     env.fw.set_ras_ctrl();
-    env.wait_cycles(200);
+    do begin
+      last_read = -1;
+      foreach (read_at[l]) if (read_at[l] > last_read) last_read = read_at[l];
+      env.wait_cycles(8);
+    end while (env.now() - last_read < longint'(env.fw.rd_lat_max) + 40);
 
-    // Rank 0 into self-refresh while the write-backs wait
+    // Rank 0 into self-refresh once the read data of every step has returned
+    request = env.now();
     env.fw.write(SF_REG_SCHED_SR, 1);
-    start = env.now();
-    while ((sre_at[0] < 0 || sre_at[1] < 0) && env.now() - start < 3000) env.wait_cycles(1);
-    first_read = -1;
-    foreach (read_at[l]) begin
-      if (write_at.exists(l) && write_at[l] < sre_at[line_group(l)]) continue;
-      held.push_back(l);
-      if (first_read < 0 || read_at[l] < first_read) first_read = read_at[l];
-    end
-    $display("self-refresh entry %0d and %0d cycles after the request, %0d patrol RDs, %0d write-backs still waiting at SRE",
-             sre_at[0] - start, sre_at[1] - start, read_at.size(), held.size());
+    while ((sre_at[0] < 0 || sre_at[1] < 0) && env.now() - request < 3000) env.wait_cycles(1);
     if (sre_at[0] < 0 || sre_at[1] < 0) sf_tb_report::fail("no SRE in both groups within 3000 cycles of SCHED_SR");
+    first_read = -1;
+    early      = 0;
+    flushed    = 0;
+    foreach (read_at[l]) begin
+      if (write_at.exists(l) && write_at[l] < request) early++;
+      else if (write_at.exists(l) && write_at[l] < sre_at[line_group(l)]) flushed++;
+      else begin
+        held.push_back(l);
+        if (first_read < 0 || read_at[l] < first_read) first_read = read_at[l];
+      end
+    end
+    $display("SRE %0d and %0d cycles after the SCHED_SR write; of %0d patrol write-backs %0d went out before the write, %0d between the write and SRE, and %0d still wait at SRE",
+             sre_at[0] - request, sre_at[1] - request, read_at.size(), early, flushed, held.size());
     if (held.size() == 0)
-      sf_tb_report::error("every patrol write-back went out before SRE, so none was held across self-refresh");
+      sf_tb_report::fail("no patrol write-back still waits at SRE, so none can be held across self-refresh");
 
     // SRX once the oldest held write-back has waited just over 2^16 cycles, so an age that wrapped
     // would look a few hundred cycles old against an AGE_CAP of 4095
