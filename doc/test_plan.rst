@@ -205,17 +205,17 @@ test_ms3_walk_ue_line        eight written lines of the smallest population get 
                              the rebuilt one, a whole stripe stored in place of the damaged burst,
                              SLVERR on two reads 500 cycles apart, then OKAY with the new data
                              after a host write.
-test_wb_age_self_refresh     patrol steps over the first written lines of each group with the hosts
-                             idle and AGE_CAP 4095, then rank 0 sent into self-refresh
-                             (``SCHED_SR``) once their read data has returned, while their
-                             write-backs wait for a batch. SRX is sent once the oldest held
-                             write-back has waited 2^16 + 600 cycles, so an age that wrapped
-                             would look younger than AGE_CAP. The test prints how many
-                             write-backs went out before the ``SCHED_SR`` write, between it and
-                             SRE, and after SRX. At least one write-back must still wait at SRE
-                             (the test stops there otherwise), every held one must go out exactly
-                             once and within ``XS + 4 * ALERT_WINDOW + 256`` cycles of SRX, and
-                             every line reads back its data.
+test_wb_age_self_refresh     two ranks and AGE_CAP 4095. Patrol steps over the first written lines
+                             of rank 0 in each group while the hosts keep reading rank 1, then rank
+                             0 alone sent into self-refresh (``SCHED_SR``) once their read data has
+                             returned, while their write-backs wait for a batch. SRX is sent once
+                             the oldest held write-back has waited 2^16 + 600 cycles, so an age
+                             that wrapped would look younger than AGE_CAP. The test prints how
+                             many write-backs went out before the ``SCHED_SR`` write, between it
+                             and SRE, and after SRX. At least one write-back must still wait at
+                             SRE (the test stops there otherwise), every held one must go out
+                             exactly once and within ``XS + 4 * ALERT_WINDOW + 256`` cycles of
+                             SRX, and every line reads back its data.
 test_rb3_writeback_batch     host reads of other lines keep the groups in read mode while a rebuild
                              at SHARE 32 walks written lines, and a host write is sent 0 to 191
                              cycles after half of the walk reads. The WRs on the PHY sort each race
@@ -460,10 +460,10 @@ test_rebuild_share and test_rebuild_share_mix add the walk's blocked-cause
 account of the same window, one line per group. It gives the cycles the walk
 ran, the cycles in which it sent a step, and the cycles in which it had a line
 to send but sent none, by cause: tokens short, walk window full, or the
-maintenance port refusing the step. The last is split into step table full,
-no maintenance read entry, and write-backs waiting with no maintenance write
-entry free. The figures come from observation counters that the RTL keeps in simulation
-builds only. The testbench reads them by hierarchical reference
+maintenance port refusing the step. Beside them stand the scheduler's counts of
+cycles with the step table full, with no maintenance read entry free, and with
+write-backs waiting while no maintenance write entry is free. The figures come from observation counters that the RTL keeps in
+simulation builds only. The testbench reads them by hierarchical reference
 (``sf_obs_if``) when it is built with ``SF_OBS_COUNTERS`` defined, and
 otherwise prints that the account is not available. The account explains a
 shortfall and decides no result.

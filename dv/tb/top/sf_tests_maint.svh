@@ -28,6 +28,7 @@ class test_ms2_last_writeback extends test_rebuild_full;
   longint resent_time[2] = '{-1, -1};
   longint alert_time[2]  = '{-1, -1};
   int     reads_between[2];
+  longint next_read[2]   = '{-1, -1};
   int     line_writes[2];
 
   function new();
@@ -74,6 +75,7 @@ class test_ms2_last_writeback extends test_rebuild_full;
       if (aimed_time[g] >= 0 && alert_time[g] < 0 && alert) alert_time[g] = env.now();
       col = env.phy_vif[ref_chan].col[g];
       if (col.op == COL_RD && aimed_time[g] >= 0 && alert_time[g] < 0) reads_between[g]++;
+      if (col.op == COL_RD && aimed_time[g] >= 0 && next_read[g] < 0) next_read[g] = env.now();
       if (col.op != COL_WR) continue;
       line  = sf_col_line(env, ref_chan, g, col);
       index = line_index(line, group);
@@ -146,10 +148,10 @@ class test_ms2_last_writeback extends test_rebuild_full;
     end
 
     for (int g = 0; g < 2; g++) begin
-      $display("MS-2 hosts %s, group %0d: last write-back (line %0d) sent %0d cycles after the join with a write-CRC error on channel %0d, alert %0d cycles later with %0d RDs in between, sent %0d times, the walk ended %0d cycles after it",
+      $display("MS-2 hosts %s, group %0d: last write-back (line %0d) sent %0d cycles after the join with a write-CRC error on channel %0d, alert %0d cycles later with %0d RDs in between, next RD %0d cycles after the WR, sent %0d times, the walk ended %0d cycles after it",
                hosts(), g, aimed_index[g], aimed_time[g] - walk_start, aimed_chan[g],
-               (alert_time[g] >= 0) ? alert_time[g] - aimed_time[g] : -1, reads_between[g], line_writes[g],
-               end_time - aimed_time[g]);
+               (alert_time[g] >= 0) ? alert_time[g] - aimed_time[g] : -1, reads_between[g],
+               (next_read[g] >= 0) ? next_read[g] - aimed_time[g] : -1, line_writes[g], end_time - aimed_time[g]);
       if (aimed_time[g] < 0)
         sf_tb_report::error($sformatf("group %0d: the walk's last write-back was never seen, so no error was aimed", g));
       else if (line_writes[g] < 2)
@@ -554,12 +556,15 @@ endclass
 
 // Write-backs of patrol steps held in the step table across a self-refresh of more than 65,536
 // cycles. Their age must saturate, so after SRX they go out at once as write-backs past the age
-// cap, not one AGE_CAP later as if they had just arrived.
+// cap, not one AGE_CAP later as if they had just arrived. Patrol walks rank 0 while the hosts
+// read rank 1 without a pause, because a group with nothing else to do sends its write-backs at
+// once, and rank 0 alone goes into self-refresh.
 class test_wb_age_self_refresh extends sf_rebuild_test_base;
   localparam longint Span    = 64;
   localparam longint AgeWrap = 65536;
 
   bit     watching;
+  bit     target[bit [39:0]];
   longint read_at[bit [39:0]];
   longint write_at[bit [39:0]];
   int     write_count[bit [39:0]];
@@ -571,9 +576,11 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
     watchdog = 400000;
   endfunction
 
-  // The largest AGE_CAP, so that an age that wrapped would hold the write-backs for thousands of
-  // cycles after SRX
+  // Two ranks and the largest AGE_CAP, so that an age that wrapped would hold the write-backs for
+  // thousands of cycles after SRX
   function void configure();
+    env.dcfg.two_ranks = 1;
+    env.map.set_layout(env.dcfg.pop(), 0);
     env.fw.age_cap = 4095;
   endfunction
 
@@ -583,7 +590,7 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
     return group;
   endfunction
 
-  // The hosts are idle while patrol runs, so every RD and WR is a patrol step's own
+  // The hosts only read rank 1, so every RD and WR of a region line is a patrol step's own
   local function void watch();
     int        ref_chan;
     phy_row_t  row;
@@ -597,6 +604,7 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
       if (row.op == ROW_SRX && srx_at[g] < 0) srx_at[g] = env.now();
       if (col.op != COL_RD && col.op != COL_WR) continue;
       line = sf_col_line(env, ref_chan, g, col);
+      if (!target.exists(line)) continue;
       if (col.op == COL_RD && !read_at.exists(line)) read_at[line] = env.now();
       if (col.op == COL_WR) begin
         if (!write_at.exists(line)) write_at[line] = env.now();
@@ -620,10 +628,21 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
     int        twice;
     sf_axi_txn reads[$];
 
+    // Patrol region at the start of rank 0, host lines in rank 1
     boot();
     fill_walk_region(Span);
+    for (longint i = 0; i < Span; i++) for (int g = 0; g < 2; g++) target[walk_line(g, i)] = 1;
+    pool.delete();
+    for (int i = 0; i < 256; i++) pool.push_back(walk_line(i % 2, group_lines() / 2 + longint'($urandom % 4096)));
+    prefill();
     settle();
     env.fw.wait_idle();
+    write_pct = 0;
+    set_backpressure(100, 0);
+    depth    = 16;
+    id_count = 16;
+    traffic_background(100000000);
+    env.wait_cycles(500);
 
     fork
       forever begin
@@ -710,8 +729,12 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
              held.size(), sre_at[0] - first_read, srx_at[0] - first_read, latest, bound, env.fw.age_cap, twice);
     if (twice != 0) sf_tb_report::error($sformatf("%0d patrol lines written back more than once", twice));
     watching = 0;
+    stop_traffic = 1;
+    wait_traffic();
+    stop_traffic = 0;
 
     // Every line of the region reads back the data the hosts wrote
+    env.drain();
     env.fw.wait_idle();
     for (longint i = 0; i < Span; i++)
       for (int g = 0; g < 2; g++) reads.push_back(env.read_line(int'((2 * i + g) % 4), walk_line(g, i), random_id()));

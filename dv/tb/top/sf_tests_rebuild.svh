@@ -572,9 +572,8 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
     return $sformatf("%0d (%0.1f%%)", count, (obs_cycles > 0) ? 100.0 * real'(count) / real'(obs_cycles) : 0.0);
   endfunction
 
-  // Cycles of the window in which the walk had a line to send and sent no step, by cause. The
-  // maintenance port refuses a step for a full step table, no free maintenance read entry, or
-  // write-backs waiting with no maintenance write entry free.
+  // Cycles of the window in which the walk had a line to send and sent no step, by cause, and the
+  // scheduler's own counts of the maintenance resources that were short
   function void blocked_report(string what);
     longint delta[8];
     if (!env.obs_vif.available) begin
@@ -583,7 +582,7 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
     end
     for (int g = 0; g < 2; g++) begin
       for (int i = 0; i < 8; i++) delta[i] = obs_close[g][i] - obs_open[g][i];
-      $display("%s, group %0d walk over %0d cycles: running %s, steps taken %s, no step for tokens short %s, walk window full %s, maintenance port refusing %s (step table full %s, no maintenance read entry %s, write-backs waiting with no maintenance write entry free %s)",
+      $display("%s, group %0d walk over %0d cycles: running %s, steps taken %s, no step for tokens short %s, walk window full %s, maintenance port refusing %s; scheduler cycles with the step table full %s, no maintenance read entry free %s, write-backs waiting with no maintenance write entry free %s",
                what, g, obs_cycles, cycles_of(delta[0]), cycles_of(delta[1]), cycles_of(delta[2]), cycles_of(delta[3]),
                cycles_of(delta[4]), cycles_of(delta[5]), cycles_of(delta[6]), cycles_of(delta[7]));
     end
