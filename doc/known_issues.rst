@@ -189,6 +189,15 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
        (see above).
    * - test_random_closed_page seed 1
      - 84.8% of the activate bound against 85% (see above).
+   * - test_ms2_last_writeback seed 142
+     - With the hosts reading only, no host RD issues in either group
+       between the walk's last write-back and its write-CRC alert, which
+       comes 33 cycles after the WR with the latest legal alert timing. The
+       next RD comes 189 cycles after the WR, after the retry. The case of
+       design review row MS-2, an alert after the group is back in read mode,
+       is therefore not reached. The returned write-back goes out again and
+       the rebuild completes HEALTHY, as it does with the hosts idle (seed
+       141).
 
 Specification questions
 =======================
