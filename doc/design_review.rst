@@ -444,6 +444,73 @@ a 50% share.
      - test_rb4_rready_low (two ports hold ``rready`` low at the reset
        floors and caps), test_seq_throughput (reset floors and caps)
 
+Review of the maintenance sizing and the layout partition
+=========================================================
+
+One reviewer, with the requirements and the plan, checked the sizing of the
+maintenance steps over their whole lifetime (a step table and data buffer of
+128 steps, a walk window of 256 lines and a write-back age that saturates)
+and the partition of the block for layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - MS-1
+     - With 128 steps and 256 lines the walk reaches its share, but batches
+       stay near 30 write-backs, so at 0.2375 lines per cycle a turnaround
+       pair comes every 126 cycles. A pair costs about 14 cycles, so
+       turnarounds take 11% of the bus and it is only about 76% busy.
+     - major
+     - The write-back trigger is 50, and a batch whose write-backs wait for
+       maintenance write entries keeps write mode while its own writes
+       retire and free them.
+     - test_rebuild_share and test_rebuild_share_mix at SHARE 64 (walk rate,
+       data-bus use, batch length, turnaround pairs per 1,000 cycles and the
+       walk's blocked-cause account)
+   * - MS-2
+     - Hosts idle or reading only. The age cap starts the walk's last batch
+       and a write-CRC alert hits its last write-back after the group is
+       back in read mode. The retry returns the write-back to pending, but
+       write mode is entered only for host writes or write-backs waiting in
+       the table, so it is never sent again and the rebuild stops.
+     - critical
+     - The age cap covers every pending write entry, host or maintenance,
+       and a maintenance write returned by a retry counts toward the
+       trigger. It is never dropped or checked for dirt again.
+     - test_ms2_last_writeback seed 141 (hosts idle) and seed 142 (hosts
+       reading only, a known issue because its stimulus does not yet reach
+       read mode inside the alert window)
+   * - MS-3
+     - The plan said that a rebuild line reading UE is logged and not
+       written, so its step would never end and the watermark would stop
+       there. After a second channel kill the steps in flight would leak.
+       The RTL already wrote such a line back poisoned, and the plan text
+       was wrong.
+     - critical (plan text)
+     - A UE rebuild line is written back as a poisoned stripe and its step
+       ends like any other.
+     - test_ms3_second_kill (a second kill with steps in flight, the table
+       drains and scrub runs after), test_ms3_walk_ue_line (two unmarked
+       failed devices in one channel, UE until a host writes the line),
+       test_rebuild_second_kill
+   * - MS-4
+     - One group's read half as a single layout run would hold sf_align,
+       five decoders and sf_raim, 75,000 to 100,000 cells with no depth to
+       reduce.
+     - major
+     - The block is laid out by named pieces, sf_host by port paths and
+       group buffer halves, sf_ecc by one decoder and the encoders, sf_ras
+       by channel state, log and scrub engines, and sf_raim whole or by
+       channel.
+     - ``make pnr`` of every named piece (the layout table in the README
+       lists which ran)
+
 Found by model checking
 =======================
 
