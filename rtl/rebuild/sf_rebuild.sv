@@ -3,7 +3,10 @@
 
 module sf_rebuild
   import sf_pkg::*;
-(
+#(
+    parameter int unsigned StepDepth   = MaintDepth,
+    parameter int unsigned WindowDepth = 256
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           enable_i,
@@ -125,7 +128,10 @@ module sf_rebuild
   logic                           walk_done;
   logic     [NumGroups-1:0][31:0] walk_position;
 
-  sf_rebuild_walk u_walk (
+  sf_rebuild_walk #(
+      .StepDepth  (StepDepth),
+      .WindowDepth(WindowDepth)
+  ) u_walk (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .enable_i           (enable_i),

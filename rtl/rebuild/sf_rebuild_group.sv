@@ -1,13 +1,19 @@
 // Rebuild walk of one group.
 // Steps are admitted in walk order by a token bucket that earns SHARE tokens per cycle and spends
 // 256 per step, so a step (two data-bus cycles) is admitted every 256 / SHARE cycles. Admitted
-// steps sit in an in-order window indexed by the low bits of their line number, and the watermark
-// passes the oldest step as soon as its completion has come back, one line per cycle.
+// lines sit in an in-order window of 256, indexed by the low bits of their line number, and the
+// watermark passes the oldest line as soon as its step has completed, one line per cycle.
 `include "sf_assert.svh"
 
 module sf_rebuild_group
   import sf_pkg::*;
-(
+#(
+    parameter  int unsigned StepDepth       = MaintDepth,
+    parameter  int unsigned WindowDepth     = 256,
+    localparam int unsigned WindowSlotWidth = $clog2(WindowDepth),
+    localparam int unsigned CountWidth      = $clog2(WindowDepth + 1),
+    localparam int unsigned TokenWidth      = $clog2(StepDepth * 256 + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -34,14 +40,12 @@ module sf_rebuild_group
     output logic      [31:0] position_o
 );
 
-  // The watermark waits for the slowest step in flight, so the window holds the steps that
-  // completed behind it. 64 lines cover a 256-cycle spread between steps at a share of 64.
-  localparam int unsigned WindowDepth = 64;
-  localparam int unsigned WindowSlotWidth = $clog2(WindowDepth);
-  localparam int unsigned CountWidth = $clog2(WindowDepth + 1);
-  localparam int unsigned TokenWidth = 15;
+  // A line stays in the window from its step's issue until the watermark passes it, which adds
+  // the wait behind the slowest step of its write batch. At SHARE 64 about 150 of the 256 lines
+  // are in use. The bucket is capped at the cost of as many steps as the scheduler's step table
+  // holds (StepDepth), so a walk held back by full maintenance entries can refill the table.
   localparam logic [TokenWidth-1:0] StepCost = TokenWidth'(256);
-  localparam logic [TokenWidth-1:0] TokenCap = TokenWidth'(MaintDepth * 256);
+  localparam logic [TokenWidth-1:0] TokenCap = TokenWidth'(StepDepth * 256);
   localparam logic [6:0] MaxShare = 7'd64;
 
   // Populated bits of a walk position
@@ -52,9 +56,12 @@ module sf_rebuild_group
   // Window slot of a line: the low bits of its line number within the walk
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WindowSlotWidth-1:0] pos_slot(input walk_pos_t pos);
-    logic [11:0] number;
-    number = (12'(pos.col) << (3'(pop_cfg_i.bank_log2) + 3'(pop_cfg_i.bg_log2)))
-           | (12'(pos.bank) << pop_cfg_i.bg_log2) | 12'(pos.bg);
+    logic [WindowSlotWidth+ColWidth-1:0] row_col;
+    logic [WindowSlotWidth+ColWidth-1:0] number;
+    row_col = {pos.row[WindowSlotWidth-1:0], pos.col};
+    number  = (row_col << (3'(pop_cfg_i.bank_log2) + 3'(pop_cfg_i.bg_log2)))
+            | ((WindowSlotWidth + ColWidth)'(pos.bank) << pop_cfg_i.bg_log2)
+            | (WindowSlotWidth + ColWidth)'(pos.bg);
     return number[WindowSlotWidth-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,11 +78,13 @@ module sf_rebuild_group
   logic                            finished_q;
   logic      [WindowSlotWidth-1:0] head_q;
   logic      [    WindowDepth-1:0] pending_q;
-  logic      [    WindowDepth-1:0] complete_q;
+  logic      [    WindowDepth-1:0] done_q;
 
   logic      [     CountWidth-1:0] flight_q;
   logic                            admit;
   logic                            advance;
+  logic                            window_full;
+  logic                            tokens_short;
   logic      [WindowSlotWidth-1:0] done_slot;
   logic                            done_take;
   logic      [                6:0] share;
@@ -83,8 +92,10 @@ module sf_rebuild_group
 
   assign share = (share_i > MaxShare) ? MaxShare : share_i;
 
-  assign step_valid_o = run_i && !freeze_i && !issue_end_q && count_q < CountWidth'(WindowDepth)
-                     && tokens_q >= StepCost && share != '0;
+  assign window_full = count_q == CountWidth'(WindowDepth);
+  assign tokens_short = tokens_q < StepCost;
+  assign step_valid_o = run_i && !freeze_i && !issue_end_q && !window_full && !tokens_short
+                     && share != '0;
   assign step_o.addr.rank = issue_pos_q.rank;
   assign step_o.addr.bg = issue_pos_q.bg;
   assign step_o.addr.bank = issue_pos_q.bank;
@@ -95,7 +106,7 @@ module sf_rebuild_group
 
   assign done_slot = pos_slot(walk_pos(done_addr_i));
   assign done_take = done_valid_i && !freeze_i;
-  assign advance = !freeze_i && !finished_q && pending_q[head_q] && complete_q[head_q];
+  assign advance = !freeze_i && !finished_q && pending_q[head_q] && done_q[head_q];
 
   // Token bucket
   always_comb begin
@@ -150,14 +161,14 @@ module sf_rebuild_group
       head_q     <= '0;
       count_q    <= '0;
       pending_q  <= '0;
-      complete_q <= '0;
+      done_q     <= '0;
     end else if (restart_i) begin
       mark_pos_q <= '0;
       finished_q <= 1'b0;
       head_q     <= '0;
       count_q    <= '0;
       pending_q  <= '0;
-      complete_q <= '0;
+      done_q     <= '0;
     end else begin
       count_q <= count_q + CountWidth'(admit) - CountWidth'(advance);
 
@@ -166,15 +177,15 @@ module sf_rebuild_group
       end
 
       if (done_take) begin
-        complete_q[done_slot] <= 1'b1;
+        done_q[done_slot] <= 1'b1;
       end
 
       if (advance) begin
-        pending_q[head_q]  <= 1'b0;
-        complete_q[head_q] <= 1'b0;
-        head_q             <= head_q + 1'b1;
-        mark_pos_q         <= walk_next(mark_pos_q, used);
-        finished_q         <= walk_last(mark_pos_q, used);
+        pending_q[head_q] <= 1'b0;
+        done_q[head_q]    <= 1'b0;
+        head_q            <= head_q + 1'b1;
+        mark_pos_q        <= walk_next(mark_pos_q, used);
+        finished_q        <= walk_last(mark_pos_q, used);
       end
     end
   end
@@ -183,11 +194,41 @@ module sf_rebuild_group
   assign finished_o  = finished_q;
   assign position_o  = finished_q ? '1 : mark_pos_q;
 
+`ifndef SYNTHESIS
+  // Observation counters
+  logic line_ready;
+
+  // A cycle with a line to send counts once, as a started step or under one blocked cause
+  assign line_ready = run_i && !freeze_i && !issue_end_q && share != '0;
+
+  longint obs_walk_cycles;
+  longint obs_walk_steps;
+  longint obs_blk_tokens;
+  longint obs_blk_window;
+  longint obs_blk_sched;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_walk_cycles <= 0;
+      obs_walk_steps  <= 0;
+      obs_blk_tokens  <= 0;
+      obs_blk_window  <= 0;
+      obs_blk_sched   <= 0;
+    end else begin
+      obs_walk_cycles <= obs_walk_cycles + longint'(run_i && !freeze_i);
+      obs_walk_steps  <= obs_walk_steps + longint'(admit);
+      obs_blk_tokens  <= obs_blk_tokens + longint'(line_ready && tokens_short);
+      obs_blk_window  <= obs_blk_window + longint'(line_ready && !tokens_short && window_full);
+      obs_blk_sched   <= obs_blk_sched + longint'(step_valid_o && !step_ready_i);
+    end
+  end
+`endif
+
   // Window invariants
   `SF_ASSERT_NEVER(IssueSlotBusy, admit && pending_q[tail_q], clk_i, rst_ni)
   `SF_ASSERT_NEVER(IssueSlotMismatch, admit && pos_slot(issue_pos_q) != tail_q, clk_i, rst_ni)
   `SF_ASSERT_NEVER(DoneNotPending, done_take && !pending_q[done_slot], clk_i, rst_ni)
-  `SF_ASSERT_NEVER(DoneTwice, done_take && complete_q[done_slot], clk_i, rst_ni)
+  `SF_ASSERT_NEVER(DoneTwice, done_take && done_q[done_slot], clk_i, rst_ni)
   `SF_ASSERT_NEVER(FlightUnderflow, done_valid_i && !admit && flight_q == '0, clk_i, rst_ni)
   `SF_ASSERT_NEVER(RestartInFlight, restart_i && flight_q != '0, clk_i, rst_ni)
   `SF_ASSERT_NEVER(WindowOverflow, count_q > CountWidth'(WindowDepth), clk_i, rst_ni)
@@ -200,7 +241,7 @@ module sf_rebuild_group
       StepHeld,
       step_valid_o && !step_ready_i && !restart_i |=> !run_i || freeze_i || share == '0 || (step_valid_o && $stable
       (step_o)), clk_i, rst_ni)
-  `SF_COVER(WindowFull, count_q == CountWidth'(WindowDepth), clk_i, rst_ni)
+  `SF_COVER(WindowFull, window_full, clk_i, rst_ni)
   `SF_COVER(StepWaitsForPort, step_valid_o && !step_ready_i, clk_i, rst_ni)
 
 endmodule

@@ -7,7 +7,10 @@
 
 module sf_rebuild_walk
   import sf_pkg::*;
-(
+#(
+    parameter int unsigned StepDepth   = MaintDepth,
+    parameter int unsigned WindowDepth = 256
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           enable_i,
@@ -226,7 +229,10 @@ module sf_rebuild_walk
     logic done_valid;
     assign done_valid = step_done_valid_i[g] && step_done_i[g].kind == MNT_REBUILD;
 
-    sf_rebuild_group u_group (
+    sf_rebuild_group #(
+        .StepDepth  (StepDepth),
+        .WindowDepth(WindowDepth)
+    ) u_group (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .pop_cfg_i   (pop_cfg_i),

@@ -110,6 +110,44 @@ module tb_rebuild;
   end
   assign join_done = (join_refresh && refresh_wait >= 9) ? '1 : '0;
 
+  // Lines between the watermark and the walk head, and the bucket cap in steps of the step table
+  localparam int Window = 256;
+  localparam int TokenCap = MaintDepth * 256;
+
+  // Observation counters of each group
+  function automatic longint obs(int g, int which);
+    longint value[5];
+    if (g == 0) begin
+      value = '{u_dut.g_walk[0].u_group.obs_walk_cycles, u_dut.g_walk[0].u_group.obs_walk_steps,
+                u_dut.g_walk[0].u_group.obs_blk_tokens, u_dut.g_walk[0].u_group.obs_blk_window,
+                u_dut.g_walk[0].u_group.obs_blk_sched};
+    end else begin
+      value = '{u_dut.g_walk[1].u_group.obs_walk_cycles, u_dut.g_walk[1].u_group.obs_walk_steps,
+                u_dut.g_walk[1].u_group.obs_blk_tokens, u_dut.g_walk[1].u_group.obs_blk_window,
+                u_dut.g_walk[1].u_group.obs_blk_sched};
+    end
+    return value[which];
+  endfunction
+
+  localparam int ObsCycles = 0;
+  localparam int ObsSteps = 1;
+  localparam int ObsTokens = 2;
+  localparam int ObsWindow = 3;
+  localparam int ObsSched = 4;
+
+  // Steps and port stalls as the bench saw them; blocked causes within the running cycles
+  task automatic check_obs(string what);
+    for (int g = 0; g < NumGroups; g++) begin
+      if (obs(g, ObsSteps) != longint'(issued[g]))
+        fail($sformatf("%s: group %0d counted %0d steps, %0d sent", what, g, obs(g, ObsSteps), issued[g]));
+      if (obs(g, ObsSched) != longint'(stalled[g]))
+        fail($sformatf("%s: group %0d counted %0d port stalls, %0d seen", what, g, obs(g, ObsSched),
+                       stalled[g]));
+      if (obs(g, ObsSteps) + obs(g, ObsTokens) + obs(g, ObsWindow) + obs(g, ObsSched) > obs(g, ObsCycles))
+        fail($sformatf("%s: group %0d counts more steps and blocked cycles than walk cycles", what, g));
+    end
+  endtask
+
   // Population and line numbering
   int lines;
   int rank_bits;
@@ -146,6 +184,8 @@ module tb_rebuild;
   int  latency_span = 90;
   int  ready_percent = 100;
   bit  ordered = 0;
+  int  hold[NumGroups] = '{-1, -1};
+  int  stalled[NumGroups];
   int  issued[NumGroups];
   int  completed_count[NumGroups];
   bit  complete[NumGroups][int];
@@ -158,6 +198,7 @@ module tb_rebuild;
     end
 
     always_ff @(posedge clk) begin
+      if (rst_n && step_valid[g] && !step_ready[g]) stalled[g]++;
       done_valid[g] <= 1'b0;
       if (rst_n && step_valid[g] && step_ready[g]) begin
         int n;
@@ -172,7 +213,7 @@ module tb_rebuild;
       if (due[g].size() != 0) begin
         int pick;
         pick = ordered ? 0 : $urandom_range(due[g].size() - 1);
-        if (due_time[g][pick] <= cycle) begin
+        if (due_time[g][pick] <= cycle && due[g][pick] != hold[g]) begin
           done_valid[g]       <= 1'b1;
           done[g]             <= '0;
           done[g].addr.rank   <= pos_of(due[g][pick]).rank;
@@ -204,6 +245,8 @@ module tb_rebuild;
           if (!complete[g].exists(k)) fail($sformatf("group %0d watermark passed line %0d", g, k));
         end
         if (n < last_mark) fail($sformatf("group %0d watermark went back", g));
+        if (issued[g] - n > Window)
+          fail($sformatf("group %0d holds %0d lines between watermark and walk head", g, issued[g] - n));
         last_mark <= n;
       end
     end
@@ -222,6 +265,8 @@ module tb_rebuild;
     rst_n = 1'b0;
     for (int g = 0; g < NumGroups; g++) begin
       issued[g] = 0;
+      stalled[g] = 0;
+      hold[g] = -1;
       completed_count[g] = 0;
       complete[g].delete();
       due[g].delete();
@@ -285,7 +330,10 @@ module tb_rebuild;
       check(position[g] == '1, "WALK_POS after the end");
     end
     check(active == '0, "walk still active after the end");
-    $display("  lines per group %0d, cycles %0d", lines, waited);
+    check_obs("full walk");
+    $display("  lines per group %0d, cycles %0d, group 0 walk cycles %0d, steps %0d, blocked by tokens %0d, window %0d, port %0d",
+             lines, waited, obs(0, ObsCycles), obs(0, ObsSteps), obs(0, ObsTokens), obs(0, ObsWindow),
+             obs(0, ObsSched));
   endtask
 
   // Progress against the share with a port that keeps up
@@ -426,6 +474,47 @@ module tb_rebuild;
     check(issued[0] > mark, "walk did not resume after SHARE was set again");
   endtask
 
+  // One slow step fills the window across its wrap at 256; the walk stalls and catches up
+  task automatic test_window_full();
+    int held = 300;
+    int waited = 0;
+    int mark;
+    int sent;
+    longint blocked;
+    $display("test_window_full");
+    reset_all();
+    ready_percent = 100;
+    latency_min = 5;
+    latency_span = 20;
+    hold[0] = held;
+    start(2, 64);
+    wait_joined(2);
+    while (issued[0] - number_of(watermark[0]) < Window && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 20000, "window never filled");
+    check(number_of(watermark[0]) == held, "watermark not held at the slow line");
+    check(issued[0] == held + Window, "window full at the wrong line");
+    sent = issued[0];
+    blocked = obs(0, ObsWindow);
+    repeat (500) @(posedge clk);
+    check(issued[0] == sent && step_valid[0] == 1'b0, "steps sent with the window full");
+    check(obs(0, ObsWindow) - blocked >= 495, "window stall not counted");
+    check(u_dut.g_walk[0].u_group.tokens_q == TokenCap, "token bucket not at its cap after the stall");
+    check(issued[1] > sent + 100, "other group held back by the full window");
+    $display("  window full at line %0d to %0d, %0d cycles counted as window stall",
+             held, held + Window - 1, obs(0, ObsWindow) - blocked);
+    hold[0] = -1;
+    repeat (300) @(posedge clk);
+    mark = number_of(watermark[0]);
+    check(mark >= held + Window, $sformatf("watermark at %0d after the slow line completed", mark));
+    check(issued[0] > sent, "walk did not resume");
+    check_obs("window full");
+    latency_min = 30;
+    latency_span = 90;
+  endtask
+
   initial begin
     enable = 1'b1;
     cfg = '0;
@@ -455,6 +544,7 @@ module tb_rebuild;
     test_pause_and_ignored_start();
     test_kill_own_after_join();
     test_share_change();
+    test_window_full();
     if (errors == 0) $display("PASS rebuild_unit");
     else $display("FAIL rebuild_unit (%0d errors)", errors);
     $display("%0d passed, %0d failed", errors == 0, errors != 0);
