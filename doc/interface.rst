@@ -1181,15 +1181,16 @@ A rebuild of channel c runs as follows.
    and writes it back as a full stripe to all five channels, under the same
    dirty check as scrub. A step whose read is UE writes the line back as
    poison (key zero) under the same dirty check, so the line stays UE until a
-   host writes it.
+   host writes it. Such a line is logged with SOURCE 3, and its step
+   completes like any other, so the walk goes on past it.
 5. The watermark passes a line when its walk step is complete. A step whose
    write-back entered the write queue is complete when that walk write has
    retired. A step dropped by the dirty check is complete when a write batch
    has reached its write-back and the youngest host write that made it dirty
    has retired.
    A walk write returned by a retry is sent again, and the watermark waits for
-   its retirement. The watermark passes lines in walk order, so it always
-   names the first line whose step is not complete.
+   its retirement. The watermark passes complete lines in walk order, one
+   per cycle, until it reaches the first line whose step is not complete.
 6. When both walks have passed their last line, c becomes HEALTHY,
    ``STATUS.REBUILD_DONE`` is set, an ``ERR_REBUILD`` entry with DEV 0 is
    logged and ``IRQ_STATUS.REBUILD`` is set.
@@ -1228,9 +1229,10 @@ Bandwidth share
 A token bucket per group admits walk steps at ``REBUILD_CTRL.SHARE / 128`` of
 the data-bus cycles of that group. The bucket earns SHARE tokens per cycle and
 a step costs 256 tokens (two data-bus cycles). SHARE values above 64 act as
-64, and SHARE 0 stops the walk. The bucket holds at most 7680 tokens (30
-steps), so steps that could not be sent while the maintenance entries were
-busy are caught up later. SHARE may be changed during a rebuild. The new value
+64, and SHARE 0 stops the walk. The bucket holds at most 256 tokens for each
+step of the group's step table (32768 tokens for 128 steps), so steps that
+could not be sent while the maintenance entries were busy are caught up
+later. SHARE may be changed during a rebuild. The new value
 applies from the cycle after the register write, and the tokens already in the
 bucket are kept, except that no step is admitted while SHARE is 0. Under
 saturated host traffic each group's walk advances at ``SHARE / 256`` lines per
@@ -1238,9 +1240,11 @@ cycle within 5%. For example, SHARE 32 (25% of the data bus) gives one line
 every 8 cycles per group.
 
 A group holds at most 64 maintenance steps in flight, shared by the walk and
-scrub, and the walk keeps at most 64 of its own steps between the watermark
-and the next line to send. The scheduler puts the read and the write-back of
-a maintenance step ahead of every host request of its bank younger than
+scrub, and the walk keeps at most 256 lines between the watermark
+and the next line to send. For example, while the step of line 300 is slow,
+the walk sends steps up to line 555 and then waits for the watermark. The
+scheduler puts the read and the write-back of a maintenance step ahead of
+every host request of its bank younger than
 ``SCHED_CTRL.AGE_CAP``, because the rate of steps is already bounded by the
 bucket and by the scrub interval. A step therefore does not wait behind full
 host queues. Write-backs go out in write batches together with host writes.
@@ -1265,6 +1269,12 @@ complete normally, and ``STATUS.REBUILD_BUSY`` stays set until every walk
 step of the stopped rebuild has completed. Firmware therefore polls
 ``REBUILD_BUSY`` before it starts a new rebuild. A rebuild stopped before its
 join has no walk steps, so its ``REBUILD_BUSY`` clears with the stop.
+A walk step whose read returns after another channel has failed reads UE,
+because c and that channel are both erased, and writes its line back as
+poison. One whose read returned earlier writes the rebuilt line. Either way
+the step completes and the step table drains, and the line reads UE because
+it is at or above the frozen watermark. Patrol and demand scrub go on, and
+scrub leaves a UE line as it is.
 A stop while the rebuild list plays also ends the list, so no further command
 of it reaches any channel, not even one that a retry returns.
 ``STATUS.INIT_BUSY`` then clears once no command of the list is unretired, and

@@ -184,6 +184,35 @@ test plan defines. The channel-kill test fails when the degraded read latency
 is more than 2 cycles above the healthy one or the degraded utilization more
 than 2% below it.
 
+Observation points
+==================
+
+Some figures cannot be seen at the ports, so the tests read a few counters
+inside the design by hierarchical name. They exist only in simulation (under
+``ifndef SYNTHESIS``), are 64-bit, count from reset and are never cleared
+otherwise, so a test reads them at both ends of its window and takes the
+difference. The rebuild walk of group g keeps five of them in
+``tb_top.dut.u_rebuild.u_walk.g_walk[g].u_group``.
+
+=================== ==========================================================
+Counter             Cycles counted
+=================== ==========================================================
+``obs_walk_cycles`` the walk runs (walk phase, ``CTRL.ENABLE`` set, not
+                    stopped)
+``obs_walk_steps``  a walk step is taken by the maintenance port
+``obs_blk_tokens``  a line is waiting to be sent and the bucket holds fewer
+                    than 256 tokens
+``obs_blk_window``  the bucket holds enough tokens but the window already
+                    holds 256 lines
+``obs_blk_sched``   a step is offered and the maintenance port does not take
+                    it
+=================== ==========================================================
+
+Every cycle in which the walk runs with a line to send and SHARE is not zero
+counts in exactly one of the last four. The remaining walk cycles have SHARE
+at zero or come after the last line was sent. test_rebuild_share and
+test_rebuild_share_mix print the counters over each measurement window.
+
 Running the tests
 =================
 
