@@ -60,6 +60,7 @@ module sf_formal_maint
   logic       [RdEntryWidth-1:0] accept_entry;
   logic       [ CountWidth-1:0] wait_count;
   logic                             wait_aged;
+  logic                             wait_any;
   logic                             wait_ready;
   logic                             wb_valid;
   logic                             wb_drop;
@@ -98,6 +99,7 @@ module sf_formal_maint
       .drain_i           (drain_i),
       .wait_count_o      (wait_count),
       .wait_aged_o       (wait_aged),
+      .wait_any_o        (wait_any),
       .wait_ready_o      (wait_ready),
       .wb_valid_o        (wb_valid),
       .wb_drop_o         (wb_drop),
@@ -250,7 +252,7 @@ module sf_formal_maint
 `endif
 
   logic unused;
-  assign unused = ^{mnt_req_ready, accept_entry, wait_count, wait_aged, wait_ready, mdb_rd_data,
+  assign unused = ^{mnt_req_ready, accept_entry, wait_count, wait_aged, wait_any, wait_ready, mdb_rd_data,
                     mnt_done_valid, mnt_done, kind, busy};
 
 endmodule

@@ -341,7 +341,8 @@ module sf_host_rd_group
              clk_i, rst_ni)
   `SF_ASSERT(OfferAllowed, rd_req_valid_o && !lock_q |-> allowed[req_port], clk_i, rst_ni)
   `SF_ASSERT_NEVER(WriteMaintSlot, rrb_wr_valid_i && rrb_wr_meta_i.tag.maint, clk_i, rst_ni)
-  `SF_ASSERT_NEVER(WriteFreeSlot, rrb_wr_valid_i && slot_free[rrb_wr_meta_i.tag.slot], clk_i,
+  `SF_ASSERT_NEVER(WriteFreeSlot,
+                   rrb_wr_valid_i && slot_free[rrb_wr_meta_i.tag.slot[AddrWidth-1:0]], clk_i,
                    rst_ni)
   `SF_ASSERT_NEVER(ReadoutFreeSlot, readout && slot_free[readout_slot], clk_i, rst_ni)
   `SF_ASSERT_NEVER(GrantWithoutOffer, req_take && !offer_valid_i[req_port], clk_i, rst_ni)

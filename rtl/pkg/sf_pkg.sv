@@ -35,12 +35,12 @@ package sf_pkg;
   // Buffers and queues per group
   localparam int unsigned ReadQueueDepth  = 128;
   localparam int unsigned WriteQueueDepth = 64;
-  localparam int unsigned MaintDepth      = 64;
+  localparam int unsigned MaintDepth      = 128;
   localparam int unsigned MaintRdDepth    = 32;
   localparam int unsigned MaintWrDepth    = 32;
   localparam int unsigned RrbDepth        = 128;
   localparam int unsigned WdbDepth        = 64;
-  localparam int unsigned MdbDepth        = 64;
+  localparam int unsigned MdbDepth        = 128;
   localparam int unsigned ReplayDepth     = 64;
   localparam int unsigned InitListDepth   = 256;
   localparam int unsigned InitEntryWidth  = 64;

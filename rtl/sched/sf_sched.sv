@@ -189,6 +189,7 @@ module sf_sched
   logic                                             wb_drain;
   logic       [ StepCountWidth-1:0]                 wb_wait_count;
   logic                                             wb_wait_aged;
+  logic                                             wb_wait_any;
   logic                                             wb_wait_ready;
   logic                                             wb_poison;
   logic                                             maint_busy;
@@ -219,6 +220,7 @@ module sf_sched
       .drain_i           (wb_drain),
       .wait_count_o      (wb_wait_count[StepWaitWidth-1:0]),
       .wait_aged_o       (wb_wait_aged),
+      .wait_any_o        (wb_wait_any),
       .wait_ready_o      (wb_wait_ready),
       .wb_valid_o        (wb_valid),
       .wb_drop_o         (wb_drop),
@@ -619,6 +621,7 @@ module sf_sched
       .wr_pend_i       (wr_pend),
       .wb_wait_count_i (wb_wait_count),
       .wb_wait_aged_i  (wb_wait_aged),
+      .wb_wait_any_i   (wb_wait_any),
       .wb_wait_ready_i (wb_wait_ready),
       .wb_take_i       (wb_valid),
       .wb_alloc_i      (wb_alloc),
@@ -799,6 +802,29 @@ module sf_sched
       rst_ni)
 
 `ifndef SYNTHESIS
+  // Observation counters, read by the testbench over its measurement window
+  longint obs_mnt_blk_table;
+  longint obs_mnt_blk_rd_entry;
+  longint obs_mnt_blk_wb_wait;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_mnt_blk_table    <= 0;
+      obs_mnt_blk_rd_entry <= 0;
+      obs_mnt_blk_wb_wait  <= 0;
+    end else begin
+      if (mnt_req_valid_i && running_q && !u_maint.free_valid) begin
+        obs_mnt_blk_table <= obs_mnt_blk_table + 1;
+      end
+      if (mnt_req_valid_i && running_q && u_maint.free_valid && !u_maint.rd_free_valid) begin
+        obs_mnt_blk_rd_entry <= obs_mnt_blk_rd_entry + 1;
+      end
+      if (wb_wait_any && !u_maint.wr_free_valid) begin
+        obs_mnt_blk_wb_wait <= obs_mnt_blk_wb_wait + 1;
+      end
+    end
+  end
+
   // Step lifetime by Little's law, printed per window of 4096 cycles with +sched_stats
   localparam int unsigned StatsWindow = 4096;
 
@@ -808,6 +834,8 @@ module sf_sched
   longint stats_steps;
   longint stats_batches;
   int     stats_busy_peak;
+  int     stats_rd_peak;
+  int     stats_wr_peak;
   bit     stats_write_mode;
 
   initial stats_on = $test$plusargs("sched_stats");
@@ -817,12 +845,20 @@ module sf_sched
       stats_cycles     <= 0;
       stats_busy_sum   <= 0;
       stats_busy_peak  <= 0;
+      stats_rd_peak    <= 0;
+      stats_wr_peak    <= 0;
       stats_steps      <= 0;
       stats_batches    <= 0;
       stats_write_mode <= 0;
     end else if (stats_on) begin
       int busy_now;
+      int rd_now;
+      int wr_now;
       busy_now = $countones(u_maint.busy_q);
+      rd_now   = $countones(rd_valid[RdEntries-1:ReadDepth]);
+      wr_now   = $countones(wr_valid[WrEntries-1:WriteDepth]);
+      stats_rd_peak    <= (rd_now > stats_rd_peak) ? rd_now : stats_rd_peak;
+      stats_wr_peak    <= (wr_now > stats_wr_peak) ? wr_now : stats_wr_peak;
       stats_busy_sum   <= stats_busy_sum + longint'(busy_now);
       stats_busy_peak  <= (busy_now > stats_busy_peak) ? busy_now : stats_busy_peak;
       stats_steps      <= stats_steps + longint'(mnt_done_valid_o);
@@ -832,13 +868,16 @@ module sf_sched
       if (stats_cycles == longint'(StatsWindow) - 1) begin
         if (stats_steps != 0) begin
           $display(
-              "%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches",
+              "%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches, peak maintenance entries %0d read %0d write",
               stats_steps, StatsWindow, real'(stats_busy_sum) / real'(StatsWindow),
-              stats_busy_peak, real'(stats_busy_sum) / real'(stats_steps), stats_batches);
+              stats_busy_peak, real'(stats_busy_sum) / real'(stats_steps), stats_batches,
+              stats_rd_peak, stats_wr_peak);
         end
         stats_cycles    <= 0;
         stats_busy_sum  <= 0;
         stats_busy_peak <= 0;
+        stats_rd_peak   <= 0;
+        stats_wr_peak   <= 0;
         stats_steps     <= 0;
         stats_batches   <= 0;
       end

@@ -165,7 +165,7 @@ module sf_sched_enq
       enq_rd_q.valid  <= rd_accept;
       enq_rd_q.idx    <= rd_free_idx;
       enq_rd_q.addr   <= rd_req_i.addr;
-      enq_rd_q.slot   <= rd_req_i.slot;
+      enq_rd_q.slot   <= SlotWidth'(rd_req_i.slot);
       enq_wr_q.valid  <= wr_accept;
       enq_wr_q.idx    <= wr_req_i.slot;
       enq_wr_q.addr   <= wr_req_i.addr;

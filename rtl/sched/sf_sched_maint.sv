@@ -47,6 +47,7 @@ module sf_sched_maint
     input  logic                            drain_i,
     output logic       [WaitCountWidth-1:0] wait_count_o,
     output logic                            wait_aged_o,
+    output logic                            wait_any_o,
     output logic                            wait_ready_o,
     output logic                            wb_valid_o,
     output logic                            wb_drop_o,
@@ -228,8 +229,31 @@ module sf_sched_maint
       .count_o(wait_count_o)
   );
 
-  assign head_age    = now_q - wait_head.stamp;
-  assign wait_aged_o = !wait_empty && head_age >= StampWidth'(age_cap_i);
+  // The stamp difference wraps after 2**16 cycles, so each waiting write-back also counts the
+  // half-periods of the stamp it has seen. Two of them make it over any age cap, so a long
+  // quiesce or self-refresh can't make it look young again.
+  logic                  half_tick;
+  logic [Depth-1:0][1:0] half_seen_q;
+
+  assign half_tick = now_q[StampWidth-2:0] == '0;
+  assign head_age = now_q - wait_head.stamp;
+  assign wait_aged_o = !wait_empty && (head_age >= StampWidth'(age_cap_i)
+                                       || half_seen_q[wait_head.slot] == 2'd2);
+  assign wait_any_o = !wait_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_seen_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < Depth; k++) begin
+        if (wait_push && arrive_slot_q == StepIdxWidth'(k)) begin
+          half_seen_q[k] <= '0;
+        end else if (half_tick && waiting_q[k] && half_seen_q[k] != 2'd2) begin
+          half_seen_q[k] <= half_seen_q[k] + 2'd1;
+        end
+      end
+    end
+  end
 
   // Drain: the oldest write-back takes a free write entry, or is dropped when dirty
   logic                    wr_free_valid;

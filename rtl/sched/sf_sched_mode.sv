@@ -14,7 +14,8 @@ module sf_sched_mode
     localparam int unsigned WrEntries       = WriteDepth + MaintWriteDepth,
     localparam int unsigned WrSelWidth      = $clog2(WrEntries),
     localparam int unsigned RdCountWidth    = $clog2(NumRdEntries + 1),
-    localparam int unsigned WrCountWidth    = $clog2(NumWrEntries + 1)
+    localparam int unsigned WrCountWidth    = $clog2(NumWrEntries + 1),
+    localparam int unsigned WaitSumWidth    = $clog2(MaintDepth + NumWrEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,6 +46,7 @@ module sf_sched_mode
     // Write-backs waiting in the step table, and the one drained in this cycle
     input  logic [StepCountWidth-1:0] wb_wait_count_i,
     input  logic                      wb_wait_aged_i,
+    input  logic                      wb_wait_any_i,
     input  logic                      wb_wait_ready_i,
     input  logic                      wb_take_i,
     input  logic                      wb_alloc_i,
@@ -178,17 +180,22 @@ module sf_sched_mode
   logic patient;
   logic switch_mode;
 
-  // Write-backs in the table count as writes, or a group that only reads would never drain them
+  // Write-backs in the table count as writes, or a group that only reads would never drain them.
+  // A batch whose write-backs wait for maintenance write entries keeps write mode, because
+  // those entries free up as the batch's own writes retire.
   assign wr_aged = wr_host_aged_i || wr_maint_aged_i || wb_wait_aged_i;
-  assign wr_elig = wr_any_elig_i || wb_wait_ready_i;
+  assign wr_elig = wr_any_elig_i || wb_wait_ready_i || (wb_drain_o && wb_wait_any_i);
   assign own_elig = write_mode_q ? wr_elig : rd_elig_open;
   assign other_elig = write_mode_q ? rd_elig_open : wr_elig;
   assign own_aged = write_mode_q ? wr_aged : rd_aged_open;
   assign other_aged = write_mode_q ? rd_aged_open : wr_aged;
   assign host_due = host_pend >= sched_cfg_i.wr_hi_wm;
-  assign wb_due = wb_wait_count_i >= StepCountWidth'(WbTrigger);
+  // Maintenance writes still pending outside a batch (returned by a retry, or left by a batch
+  // that gave way to over-age reads) wait for the trigger like those in the table
+  assign wb_due = WaitSumWidth'(wb_wait_count_i) + WaitSumWidth'(wr_maint_count_i)
+               >= WaitSumWidth'(WbTrigger);
   assign trickle = write_mode_q
-      ? wr_pend_count_i < WrCountWidth'(sched_cfg_i.min_batch)
+      ? !wb_drain_o && wr_pend_count_i < WrCountWidth'(sched_cfg_i.min_batch)
         && rd_pend_count_i >= RdCountWidth'(sched_cfg_i.min_batch)
       : rd_pend_count_i < RdCountWidth'(sched_cfg_i.min_batch)
         && wr_pend_count_i >= WrCountWidth'(sched_cfg_i.min_batch);

@@ -10,7 +10,7 @@ package sf_sched_pkg;
   localparam int unsigned StepCountWidth = $clog2(MaintDepth + 1);
 
   // Write-backs waiting in the step table that start a write batch
-  localparam int unsigned WbTrigger = 30;
+  localparam int unsigned WbTrigger = 50;
   localparam int unsigned RdIdxWidth = $clog2(NumRdEntries);
   localparam int unsigned WrIdxWidth = $clog2(NumWrEntries);
   localparam int unsigned SideIdxWidth = RdIdxWidth;
