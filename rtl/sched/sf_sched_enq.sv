@@ -56,27 +56,12 @@ module sf_sched_enq
     input logic                                  rd_bank_idle_i,
     input logic                                  read_open_i,
 
-    // Allocation into the read side (port 0 host read, port 1 maintenance read)
-    output logic       [1:0]                 rd_alloc_valid_o,
-    output logic       [1:0][RdIdxWidth-1:0] rd_alloc_idx_o,
-    output dram_addr_t [1:0]                 rd_alloc_addr_o,
-    output logic       [1:0][ SlotWidth-1:0] rd_alloc_slot_o,
-    output logic       [1:0]                 rd_alloc_blk_valid_o,
-    output logic       [1:0][WrIdxWidth-1:0] rd_alloc_blk_idx_o,
-    output logic       [1:0]                 rd_alloc_blk_issued_o,
-    output logic       [1:0]                 rd_alloc_hit_o,
-
-    // Allocation into the write side (port 0 host write, port 1 write-back)
-    output logic       [           1:0]                 wr_alloc_valid_o,
-    output logic       [           1:0][WrIdxWidth-1:0] wr_alloc_idx_o,
-    output dram_addr_t [           1:0]                 wr_alloc_addr_o,
-    output logic       [           1:0][ SlotWidth-1:0] wr_alloc_slot_o,
-    output logic       [           1:0]                 wr_alloc_blk_valid_o,
-    output logic       [           1:0][WrIdxWidth-1:0] wr_alloc_blk_idx_o,
-    output logic       [           1:0]                 wr_alloc_blk_issued_o,
-    output logic       [           1:0]                 wr_alloc_hit_o,
-    output logic                                        young_clear_valid_o,
-    output logic       [WrIdxWidth-1:0]                 young_clear_idx_o,
+    // Allocation into the read side (port 0 host read, port 1 maintenance read) and the write
+    // side (port 0 host write, port 1 write-back)
+    output alloc_t [           1:0] rd_alloc_o,
+    output alloc_t [           1:0] wr_alloc_o,
+    output logic                    young_clear_valid_o,
+    output logic   [WrIdxWidth-1:0] young_clear_idx_o,
 
     // Host write of the stage, for the dirty check of the maintenance steps
     output logic                         host_wr_valid_o,
@@ -238,30 +223,45 @@ module sf_sched_enq
     return bank_open_d_i[flat_bank(addr)] && bank_row_d_i[flat_bank(addr)] == addr.row;
   endfunction
 
-  assign rd_alloc_valid_o      = {enq_mnt_q.valid, enq_rd_q.valid};
-  assign rd_alloc_idx_o[0]     = RdIdxWidth'(enq_rd_q.idx);
-  assign rd_alloc_idx_o[1]     = RdIdxWidth'(ReadDepth) + RdIdxWidth'(enq_mnt_q.entry);
-  assign rd_alloc_addr_o       = {enq_mnt_q.addr, enq_rd_q.addr};
-  assign rd_alloc_slot_o[0]    = enq_rd_q.slot;
-  assign rd_alloc_slot_o[1]    = SlotWidth'(enq_mnt_q.slot);
-  assign rd_alloc_blk_valid_o  = {mnt_blk.valid, rd_blk.valid};
-  assign rd_alloc_blk_idx_o    = {mnt_blk.idx, rd_blk.idx};
-  assign rd_alloc_blk_issued_o = {mnt_blk.issued, rd_blk.issued};
-  assign rd_alloc_hit_o        = {alloc_hit(enq_mnt_q.addr), alloc_hit(enq_rd_q.addr)};
+  assign rd_alloc_o[0].valid      = enq_rd_q.valid;
+  assign rd_alloc_o[0].idx        = SideIdxWidth'(enq_rd_q.idx);
+  assign rd_alloc_o[0].addr       = enq_rd_q.addr;
+  assign rd_alloc_o[0].slot       = enq_rd_q.slot;
+  assign rd_alloc_o[0].blk_valid  = rd_blk.valid;
+  assign rd_alloc_o[0].blk_idx    = rd_blk.idx;
+  assign rd_alloc_o[0].blk_issued = rd_blk.issued;
+  assign rd_alloc_o[0].hit        = alloc_hit(enq_rd_q.addr);
+
+  assign rd_alloc_o[1].valid      = enq_mnt_q.valid;
+  assign rd_alloc_o[1].idx        = SideIdxWidth'(ReadDepth) + SideIdxWidth'(enq_mnt_q.entry);
+  assign rd_alloc_o[1].addr       = enq_mnt_q.addr;
+  assign rd_alloc_o[1].slot       = SlotWidth'(enq_mnt_q.slot);
+  assign rd_alloc_o[1].blk_valid  = mnt_blk.valid;
+  assign rd_alloc_o[1].blk_idx    = mnt_blk.idx;
+  assign rd_alloc_o[1].blk_issued = mnt_blk.issued;
+  assign rd_alloc_o[1].hit        = alloc_hit(enq_mnt_q.addr);
+
+  assign wr_alloc_o[0].valid      = enq_wr_q.valid;
+  assign wr_alloc_o[0].idx        = SideIdxWidth'(enq_wr_q.idx);
+  assign wr_alloc_o[0].addr       = enq_wr_q.addr;
+  assign wr_alloc_o[0].slot       = SlotWidth'(enq_wr_q.idx);
+  assign wr_alloc_o[0].blk_valid  = wr_blk.valid;
+  assign wr_alloc_o[0].blk_idx    = wr_blk.idx;
+  assign wr_alloc_o[0].blk_issued = wr_blk.issued;
+  assign wr_alloc_o[0].hit        = alloc_hit(enq_wr_q.addr);
 
   // A poisoned write-back carries its flag in the top slot bit
-  assign wr_alloc_valid_o      = {wb_alloc_i, enq_wr_q.valid};
-  assign wr_alloc_idx_o[0]     = WrIdxWidth'(enq_wr_q.idx);
-  assign wr_alloc_idx_o[1]     = WrIdxWidth'(WriteDepth) + WrIdxWidth'(wb_entry_i);
-  assign wr_alloc_addr_o       = {wb_addr_i, enq_wr_q.addr};
-  assign wr_alloc_slot_o[0]    = SlotWidth'(enq_wr_q.idx);
-  assign wr_alloc_slot_o[1]    = {wb_poison_i, wb_slot_i};
-  assign wr_alloc_blk_valid_o  = {1'b0, wr_blk.valid};
-  assign wr_alloc_blk_idx_o    = {WrIdxWidth'(0), wr_blk.idx};
-  assign wr_alloc_blk_issued_o = {1'b0, wr_blk.issued};
-  assign wr_alloc_hit_o        = {alloc_hit(wb_addr_i), alloc_hit(enq_wr_q.addr)};
-  assign young_clear_valid_o   = enq_wr_q.valid && wr_blk.valid;
-  assign young_clear_idx_o     = wr_blk.idx;
+  assign wr_alloc_o[1].valid      = wb_alloc_i;
+  assign wr_alloc_o[1].idx        = SideIdxWidth'(WriteDepth) + SideIdxWidth'(wb_entry_i);
+  assign wr_alloc_o[1].addr       = wb_addr_i;
+  assign wr_alloc_o[1].slot       = {wb_poison_i, wb_slot_i};
+  assign wr_alloc_o[1].blk_valid  = 1'b0;
+  assign wr_alloc_o[1].blk_idx    = '0;
+  assign wr_alloc_o[1].blk_issued = 1'b0;
+  assign wr_alloc_o[1].hit        = alloc_hit(wb_addr_i);
+
+  assign young_clear_valid_o      = enq_wr_q.valid && wr_blk.valid;
+  assign young_clear_idx_o        = wr_blk.idx;
 
   // ---------------------------------------------------------------------------
   // ACT from the enqueue stage

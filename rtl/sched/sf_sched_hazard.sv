@@ -168,7 +168,7 @@ module sf_sched_hazard
           end
           busy.act[b] = col_bank || row_bank || (row_rank && level)
                      || (row_rank && act && (row_bg ? rrd_l_gap[gap-1] : rrd_s_gap[gap-1]));
-          busy.pre[b] = col_bank || row_bank || covered || (row_rank && pre && ppd_gap[gap-1]);
+          busy.pre[b] = col_bank || row_bank || covered;
         end
       end
     end
@@ -233,18 +233,24 @@ module sf_sched_hazard
   // Lookups by the candidates' own bank
   // ---------------------------------------------------------------------------
 
+
+  // A PRE also looks up the PPD spacing of its rank, which the bank masks leave out
   for (genvar e = 0; e < RdEntries; e++) begin : g_rd_ok
     logic [FlatBankWidth-1:0] bank;
+    logic                     pre_busy;
     assign bank           = flat_bank(rd_addr_i[e]);
+    assign pre_busy       = busy_q.pre[bank] || busy_q.ppd[bank[FlatBankWidth-1-:RankWidth]];
     assign rd_col_ok_o[e] = !busy_q.col[0][bank] && !rd_taken_q[e];
-    assign rd_row_ok_o[e] = !(rd_row_act_i[e] ? busy_q.act[bank] : busy_q.pre[bank]);
+    assign rd_row_ok_o[e] = !(rd_row_act_i[e] ? busy_q.act[bank] : pre_busy);
   end
 
   for (genvar e = 0; e < WrEntries; e++) begin : g_wr_ok
     logic [FlatBankWidth-1:0] bank;
+    logic                     pre_busy;
     assign bank           = flat_bank(wr_addr_i[e]);
+    assign pre_busy       = busy_q.pre[bank] || busy_q.ppd[bank[FlatBankWidth-1-:RankWidth]];
     assign wr_col_ok_o[e] = !busy_q.col[1][bank] && !wr_taken_q[e];
-    assign wr_row_ok_o[e] = !(wr_row_act_i[e] ? busy_q.act[bank] : busy_q.pre[bank]);
+    assign wr_row_ok_o[e] = !(wr_row_act_i[e] ? busy_q.act[bank] : pre_busy);
   end
 
   assign fresh_ok_o = !busy_q.act[flat_bank(fresh_addr_i)];

@@ -39,6 +39,18 @@ package sf_sched_pkg;
     RANK_FORCED = 2'd3
   } rank_level_e;
 
+  // Entry allocated from the enqueue stage into a queue side, with its blocker
+  typedef struct packed {
+    logic                    valid;
+    logic [SideIdxWidth-1:0] idx;
+    dram_addr_t              addr;
+    logic [SlotWidth-1:0]    slot;
+    logic                    blk_valid;
+    logic [WrIdxWidth-1:0]   blk_idx;
+    logic                    blk_issued;
+    logic                    hit;
+  } alloc_t;
+
   // Column pick as registered for the issue stage and the state update
   typedef struct packed {
     logic                    valid;

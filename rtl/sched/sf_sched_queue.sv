@@ -19,14 +19,7 @@ module sf_sched_queue
     input logic rst_ni,
 
     // Allocation, port 0 host and port 1 maintenance
-    input logic       [1:0]                 alloc_valid_i,
-    input logic       [1:0][  IdxWidth-1:0] alloc_idx_i,
-    input dram_addr_t [1:0]                 alloc_addr_i,
-    input logic       [1:0][ SlotWidth-1:0] alloc_slot_i,
-    input logic       [1:0]                 alloc_blk_valid_i,
-    input logic       [1:0][WrIdxWidth-1:0] alloc_blk_idx_i,
-    input logic       [1:0]                 alloc_blk_issued_i,
-    input logic       [1:0]                 alloc_hit_i,
+    input alloc_t [1:0] alloc_i,
 
     // Own entries picked, retired and returned
     input logic                issue_valid_i,
@@ -122,24 +115,24 @@ module sf_sched_queue
 
   for (genvar e = 0; e < N; e++) begin : g_bank
     assign bank[e]               = flat_bank(addr_q[e]);
-    assign alloc_hot[0][e]       = alloc_valid_i[0] && (int'(alloc_idx_i[0]) == e);
-    assign alloc_hot[1][e]       = alloc_valid_i[1] && (int'(alloc_idx_i[1]) == e);
-    assign alloc_same_bank[0][e] = valid_q[e] && (bank[e] == flat_bank(alloc_addr_i[0]));
-    assign alloc_same_bank[1][e] = valid_q[e] && (bank[e] == flat_bank(alloc_addr_i[1]));
+    assign alloc_hot[0][e]       = alloc_i[0].valid && (int'(alloc_i[0].idx) == e);
+    assign alloc_hot[1][e]       = alloc_i[1].valid && (int'(alloc_i[1].idx) == e);
+    assign alloc_same_bank[0][e] = valid_q[e] && (bank[e] == flat_bank(alloc_i[0].addr));
+    assign alloc_same_bank[1][e] = valid_q[e] && (bank[e] == flat_bank(alloc_i[1].addr));
   end
 
   // The blocker may be picked, returned or retired in the cycle we allocate
   logic [1:0] blk_valid_new;
   logic [1:0] blk_issued_new;
   for (genvar p = 0; p < 2; p++) begin : g_blk_new
-    assign blk_valid_new[p]  = alloc_blk_valid_i[p]
-                            && !(wr_retire_valid_i && wr_retire_idx_i == alloc_blk_idx_i[p]);
-    assign blk_issued_new[p] = (alloc_blk_issued_i[p] || (wr_issue_valid_i && wr_issue_idx_i == alloc_blk_idx_i[p]))
-                            && !(wr_requeue_valid_i && wr_requeue_idx_i == alloc_blk_idx_i[p]);
+    assign blk_valid_new[p]  = alloc_i[p].blk_valid
+                            && !(wr_retire_valid_i && wr_retire_idx_i == alloc_i[p].blk_idx);
+    assign blk_issued_new[p] = (alloc_i[p].blk_issued || (wr_issue_valid_i && wr_issue_idx_i == alloc_i[p].blk_idx))
+                            && !(wr_requeue_valid_i && wr_requeue_idx_i == alloc_i[p].blk_idx);
   end
 
   logic same_bank_pair;
-  assign same_bank_pair = flat_bank(alloc_addr_i[0]) == flat_bank(alloc_addr_i[1]);
+  assign same_bank_pair = flat_bank(alloc_i[0].addr) == flat_bank(alloc_i[1].addr);
 
   assign alloc_bank_idle_o = !(|alloc_same_bank[0]);
 
@@ -164,14 +157,14 @@ module sf_sched_queue
         if (alloc_hot[0][e] || alloc_hot[1][e]) begin
           valid_q[e]      <= 1'b1;
           issued_q[e]     <= 1'b0;
-          hit_q[e]        <= alloc_hit_i[alloc_hot[1][e]];
+          hit_q[e]        <= alloc_i[alloc_hot[1][e]].hit;
           young_q[e]      <= IsWrite;
           blk_valid_q[e]  <= blk_valid_new[alloc_hot[1][e]];
           blk_issued_q[e] <= blk_issued_new[alloc_hot[1][e]];
-          blk_idx_q[e]    <= alloc_blk_idx_i[alloc_hot[1][e]];
+          blk_idx_q[e]    <= alloc_i[alloc_hot[1][e]].blk_idx;
           age_q[e]        <= '0;
-          addr_q[e]       <= alloc_addr_i[alloc_hot[1][e]];
-          slot_q[e]       <= alloc_slot_i[alloc_hot[1][e]];
+          addr_q[e]       <= alloc_i[alloc_hot[1][e]].addr;
+          slot_q[e]       <= alloc_i[alloc_hot[1][e]].slot;
         end else begin
           if (retire_valid_i && retire_idx_i == IdxWidth'(e)) begin
             valid_q[e] <= 1'b0;
@@ -225,7 +218,7 @@ module sf_sched_queue
         if (alloc_hot[0][e]) begin
           older_q[e] <= alloc_same_bank[0];
         end else if (alloc_hot[1][e]) begin
-          older_q[e] <= alloc_same_bank[1] | (alloc_valid_i[0] && same_bank_pair ? alloc_hot[0] : '0);
+          older_q[e] <= alloc_same_bank[1] | (alloc_i[0].valid && same_bank_pair ? alloc_hot[0] : '0);
         end else begin
           older_q[e] <= older_q[e] & ~alloc_hot[0] & ~alloc_hot[1];
         end
@@ -244,9 +237,9 @@ module sf_sched_queue
       pend_count_q  <= '0;
       maint_count_q <= '0;
     end else begin
-      pend_count_q  <= pend_count_q + CountWidth'(alloc_valid_i[0]) + CountWidth'(alloc_valid_i[1])
+      pend_count_q  <= pend_count_q + CountWidth'(alloc_i[0].valid) + CountWidth'(alloc_i[1].valid)
                     + CountWidth'(requeue_valid_i) - CountWidth'(issue_valid_i);
-      maint_count_q <= maint_count_q + CountWidth'(alloc_valid_i[1]) + CountWidth'(requeue_maint)
+      maint_count_q <= maint_count_q + CountWidth'(alloc_i[1].valid) + CountWidth'(requeue_maint)
                     - CountWidth'(issue_maint);
     end
   end
@@ -470,7 +463,7 @@ module sf_sched_queue
 
   `SF_ASSERT_NEVER(AllocBusyEntry, |((alloc_hot[0] | alloc_hot[1]) & valid_q), clk_i, rst_ni)
   `SF_ASSERT_NEVER(AllocSameEntry,
-                   alloc_valid_i[0] && alloc_valid_i[1] && alloc_idx_i[0] == alloc_idx_i[1], clk_i,
+                   alloc_i[0].valid && alloc_i[1].valid && alloc_i[0].idx == alloc_i[1].idx, clk_i,
                    rst_ni)
   `SF_ASSERT_NEVER(IssueNotPending, |(issue_hot & ~pend), clk_i, rst_ni)
   `SF_ASSERT_NEVER(RetireNotIssued, |(retire_hot & ~(valid_q & issued_q)), clk_i, rst_ni)
