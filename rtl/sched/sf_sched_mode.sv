@@ -9,13 +9,13 @@ module sf_sched_mode
   import sf_pkg::*;
   import sf_sched_pkg::*;
 #(
-    parameter  int unsigned WriteDepth      = WriteQueueDepth,
-    parameter  int unsigned MaintWriteDepth = MaintWrDepth,
-    localparam int unsigned WrEntries       = WriteDepth + MaintWriteDepth,
-    localparam int unsigned WrSelWidth      = $clog2(WrEntries),
-    localparam int unsigned RdCountWidth    = $clog2(NumRdEntries + 1),
-    localparam int unsigned WrCountWidth    = $clog2(NumWrEntries + 1),
-    localparam int unsigned WaitSumWidth    = $clog2(MaintDepth + NumWrEntries + 1)
+    parameter int unsigned WriteDepth = WriteQueueDepth,
+    parameter int unsigned MaintWriteDepth = MaintWrDepth,
+    localparam int unsigned WrEntries = WriteDepth + MaintWriteDepth,
+    localparam int unsigned WrSelWidth = $clog2(WrEntries),
+    localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1),
+    localparam int unsigned WrCountWidth = $clog2(NumWrEntries + 1),
+    localparam int unsigned WaitSumWidth = StepCountWidth + WrCountWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
