@@ -794,6 +794,7 @@ module sf_sched
   int     stats_busy_peak;
   int     stats_rd_peak;
   int     stats_wr_peak;
+  longint stats_blk_base   [3];
   bit     stats_write_mode;
 
   initial stats_on = $test$plusargs("sched_stats");
@@ -808,6 +809,7 @@ module sf_sched
       stats_steps      <= 0;
       stats_batches    <= 0;
       stats_write_mode <= 0;
+      stats_blk_base   <= '{default: 0};
     end else if (stats_on) begin
       int busy_now;
       int rd_now;
@@ -826,18 +828,22 @@ module sf_sched
       if (stats_cycles == longint'(StatsWindow) - 1) begin
         if (stats_steps != 0) begin
           $display(
-              "%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches, peak maintenance entries %0d read %0d write",
+              "%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches, peak maintenance entries %0d read %0d write, blocked cycles %0d table %0d read entry %0d write-back wait",
               stats_steps, StatsWindow, real'(stats_busy_sum) / real'(StatsWindow),
               stats_busy_peak, real'(stats_busy_sum) / real'(stats_steps), stats_batches,
-              stats_rd_peak, stats_wr_peak);
+              stats_rd_peak, stats_wr_peak, obs_mnt_blk_table - stats_blk_base[0],
+              obs_mnt_blk_rd_entry - stats_blk_base[1], obs_mnt_blk_wb_wait - stats_blk_base[2]);
         end
-        stats_cycles    <= 0;
-        stats_busy_sum  <= 0;
-        stats_busy_peak <= 0;
-        stats_rd_peak   <= 0;
-        stats_wr_peak   <= 0;
-        stats_steps     <= 0;
-        stats_batches   <= 0;
+        stats_blk_base[0] <= obs_mnt_blk_table;
+        stats_blk_base[1] <= obs_mnt_blk_rd_entry;
+        stats_blk_base[2] <= obs_mnt_blk_wb_wait;
+        stats_cycles      <= 0;
+        stats_busy_sum    <= 0;
+        stats_busy_peak   <= 0;
+        stats_rd_peak     <= 0;
+        stats_wr_peak     <= 0;
+        stats_steps       <= 0;
+        stats_batches     <= 0;
       end
     end
   end

@@ -121,6 +121,7 @@ module sf_sched_mode
   logic                      host_picked;
   logic                      host_open;
   logic                      batch_empty;
+  logic                      wb_batch_left;
   logic                      snapshot;
   logic                      trickle;
 
@@ -154,8 +155,8 @@ module sf_sched_mode
   assign host_open = host_left_q > WrCountWidth'(host_picked);
   assign wr_open_o   = !write_mode_q ? '1
                      : (batch_mask_q & (host_open ? '1 : maint_part)) | wr_returned_q;
-  assign batch_empty = !host_open && (batch_mask_q & maint_part & ~unseen_wr) == '0
-                    && wb_left_q == '0;
+  assign wb_batch_left = (batch_mask_q & maint_part & ~unseen_wr) != '0 || wb_left_q != '0;
+  assign batch_empty = !host_open && !wb_batch_left;
   assign wb_drain_o = write_mode_q && wb_left_q != '0;
 
   // ---------------------------------------------------------------------------
@@ -168,7 +169,9 @@ module sf_sched_mode
   // the bus half idle. Under a full write stream the high watermark is met again as soon as a
   // batch ends, so it ends a read phase only once the reads have had as many slots as the last
   // batch of writes. Otherwise the reads would get min_batch slots per turnaround pair against
-  // a whole batch of writes.
+  // a whole batch of writes. Over-age reads or a read trickle never cut a batch short while
+  // write-backs of it are left, because those would start the next batch right away and the
+  // two modes would alternate in short phases.
   logic own_elig;
   logic other_elig;
   logic own_aged;
@@ -195,7 +198,7 @@ module sf_sched_mode
   assign wb_due = WaitSumWidth'(wb_wait_count_i) + WaitSumWidth'(wr_maint_count_i)
                >= WaitSumWidth'(WbTrigger);
   assign trickle = write_mode_q
-      ? !wb_drain_o && wr_pend_count_i < WrCountWidth'(sched_cfg_i.min_batch)
+      ? wr_pend_count_i < WrCountWidth'(sched_cfg_i.min_batch)
         && rd_pend_count_i >= RdCountWidth'(sched_cfg_i.min_batch)
       : rd_pend_count_i < RdCountWidth'(sched_cfg_i.min_batch)
         && wr_pend_count_i >= WrCountWidth'(sched_cfg_i.min_batch);
@@ -204,7 +207,8 @@ module sf_sched_mode
   assign patient = !own_aged || batch_long;
   assign read_long = batch_q >= write_len_q;
   assign switch_mode = write_mode_q
-      ? other_elig && (!own_elig || batch_empty || (batch_done && patient && (other_aged || trickle)))
+      ? other_elig && (!own_elig || batch_empty
+                       || (batch_done && patient && !wb_batch_left && (other_aged || trickle)))
       : other_elig && (!own_elig || (batch_done && patient
                                      && (wb_due || other_aged || trickle || (read_long && host_due))));
 
