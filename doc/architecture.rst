@@ -127,8 +127,8 @@ forced RFM and retry recovery. Writes drain between a high and a low
 watermark with a minimum batch, so the bus turns around rarely. The page
 policy is open, closed or adaptive.
 
-Maintenance steps (scrub and rebuild) have a 64-entry step table with a
-64-line data buffer, 32 read entries and 32 write entries of their own. A step
+Maintenance steps (scrub and rebuild) have a 128-entry step table with a
+128-line data buffer, 32 read entries and 32 write entries of their own. A step
 holds its table entry (line address, dirty bit and age stamp) and its data line
 from acceptance to its result, and a read entry while its read is queued. When
 the read returns, the write-back waits in the table in arrival order and takes
@@ -140,9 +140,10 @@ write-back takes its write entry. Once it is in, it is an ordinary write that
 later host writes to the line wait behind, and it is never dropped, also not
 when a retry returns it. Write-backs go out in the write batches with host
 writes. A group starts a batch when host writes reach the high watermark, when
-30 write-backs wait in the table, or when the oldest waiting write-back passes
-the age cap, and the batch sends only the writes and write-backs that were
-waiting at its start, so a read phase always follows. Every
+50 write-backs wait in the table, or when the oldest waiting write-back or any
+pending write entry passes the age cap, and the batch sends only the writes
+and write-backs that were waiting at its start, so a read phase always
+follows. Every
 maintenance write is a full stripe to every channel in service, exactly like a
 host write, which keeps bank state equal on all channels.
 
@@ -263,7 +264,7 @@ RAMs
 RAM                     Size                 Ports                     Count
 ======================= ==================== ========================= =====
 write data buffer       64 x 2048            1R1W, one line per cycle  2
-maintenance data buffer 64 x 2048            1R1W, one line per cycle  2
+maintenance data buffer 128 x 2048           1R1W, one line per cycle  2
 read return buffer      128 x 2048           1R1W, one line per cycle  2
 hot-row tracker         128 banks x 8 rows   1R1W                      2
 init-list RAM           256 x 64             1RW                       1

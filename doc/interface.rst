@@ -1239,7 +1239,7 @@ saturated host traffic each group's walk advances at ``SHARE / 256`` lines per
 cycle within 5%. For example, SHARE 32 (25% of the data bus) gives one line
 every 8 cycles per group.
 
-A group holds at most 64 maintenance steps in flight, shared by the walk and
+A group holds at most 128 maintenance steps in flight, shared by the walk and
 scrub, and the walk keeps at most 256 lines between the watermark
 and the next line to send. For example, while the step of line 300 is slow,
 the walk sends steps up to line 555 and then waits for the watermark. The
@@ -1248,10 +1248,12 @@ every host request of its bank younger than
 ``SCHED_CTRL.AGE_CAP``, because the rate of steps is already bounded by the
 bucket and by the scrub interval. A step therefore does not wait behind full
 host queues. Write-backs go out in write batches together with host writes.
-A group starts a batch at the latest when 30 write-backs wait or the oldest
+A group starts a batch at the latest when 50 write-backs wait or the oldest
 of them has waited ``SCHED_CTRL.AGE_CAP`` cycles since its read data
 returned, and a batch sends every write-back that was waiting when it
-started.
+started. A maintenance write that an alert retry returns counts as waiting,
+so it goes out again in the next batch and is never dropped after it has
+entered the write queue.
 
 Each group's maintenance port takes walk steps first. A scrub step is sent
 only in a cycle in which no walk step is waiting and no quiesce (timing

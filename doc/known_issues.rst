@@ -20,23 +20,27 @@ Not working as specified
 
    * - Item
      - Reason
-   * - Rebuild share at SHARE 64 (design review rows DR-9, RB-1, RB-5, PT-4 and PT-5)
-     - test_rebuild_share (seed 73) meets SHARE 13 (0.0513 and 0.0509 lines
-       per cycle against 0.0508, data bus 90.6% and 89.8% busy) and SHARE 32
-       (0.1244 and 0.1266 against 0.1250, bus 80.5% and 81.2%), but at
-       SHARE 64 walks 0.1431 and 0.1417 against 0.2500 with the bus 79.1%
-       and 78.5% busy. test_rebuild_share_mix (hosts reading and writing half
-       and half) walks 0.1833 and 0.1856 at SHARE 64 with the bus 73.1% and
-       73.5% busy. Write-backs now wait for their batch in a step table of 64
-       per group, and at SHARE 64 a step lives 254 to 333 cycles
-       (``+sched_stats``), so the table is full (60 to 64 steps in flight).
-       Whether the walk's own window of 64 lines limits it as well has not
-       been measured. The cycle account of group 0 while the walk runs at
-       SHARE 64 gives 64.7% read bursts, 14.4% write bursts, 8.1%
-       turnaround, 12.8% waiting on timing and no cycle of refresh or
-       missing requests, with write batches of 25.5 bursts on average and
-       5.65 turnaround pairs per 1,000 cycles. Three attempts made (write-back batching, the
-       read-phase length under a full write stream, the step table).
+   * - Data-bus use while the walk runs at SHARE 64 (design review rows RB-5, PT-5 and MS-1)
+     - test_rebuild_share (seed 73) meets SHARE 13 (0.0502 lines per cycle
+       in both groups against 0.0508, data bus 89.8% and 88.9% busy) and
+       SHARE 32 (0.1247 and 0.1249 against 0.1250, bus 84.6% and 85.0%). At
+       SHARE 64 the walk now takes its share, 0.2496 and 0.2500 against
+       0.2500, but the bus is 69.6% and 70.2% busy against 80%.
+       test_rebuild_share_mix (hosts reading and writing half and half)
+       walks 0.2513 and 0.2510 with the bus 73.7% and 72.7% busy. The cycle
+       account of group 0 at SHARE 64 gives 44.6% read bursts, 25.0% write
+       bursts, 11.0% turnaround and 19.3% waiting on timing with host reads
+       only (batches of exactly 50 write-backs, 5.0 turnaround pairs per
+       1,000 cycles, about 22 cycles per pair), and 36.4%, 37.3%, 7.6% and
+       18.7% with the mix (batches of 47 bursts on average, 7.9 pairs per
+       1,000 cycles). Host traffic alone keeps the bus 84.6% to 87.7% busy
+       in the same tests. The step table of 128 never refused a step, and
+       the maintenance read entries were all taken in every window (see the
+       Scheduler and refresh specification, Sizing). Five attempts made
+       (write-back batching, the read-phase length under a full write
+       stream, the step table of 64, the step table of 128 with a trigger of
+       50 and write entries recycled within a batch, and batches that
+       over-age reads no longer cut short while write-backs are left).
    * - Random closed-page lines, one rank
      - test_random_closed_page seed 1 reaches 84.8% of the activate bound
        against 85% (86.1% and 83.6% per group), and seeds 2 and 3 (two and
@@ -163,10 +167,10 @@ Not yet verified or measured
        (58,938 cells), sf_ras (104,512 cells at 8 log entries, most of it
        per-device state) and sf_host (314,451 cells at the reduced depths,
        most of it line-wide port registers) stay above 40,000 cells at any
-       depth and have not been laid out. The scheduler's depths are package
-       constants, so no reduced scheduler and no reduced sf_top can be
-       built, and no synthesized sf_top has run a top-level test at gate
-       level.
+       depth and have not been laid out. The scheduler's queue, maintenance
+       and step depths are parameters set from sf_top, and a reduced
+       scheduler elaborates, but it has not been laid out, and no
+       synthesized sf_top has run a top-level test at gate level.
 
 Failing tests
 =============
@@ -182,11 +186,11 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - Test
      - Reason
    * - test_rebuild_share
-     - SHARE 64 walks 0.143 and 0.142 against 0.250, with the data bus 79%
-       busy while the walk runs (see above).
+     - SHARE 64 walks 0.2496 and 0.2500 against 0.2500, within 5%, but the
+       data bus is 70% busy while the walk runs, against 80% (see above).
    * - test_rebuild_share_mix
-     - SHARE 64 walks 0.183 and 0.186 against 0.250 with the bus 73% busy
-       (see above).
+     - SHARE 64 walks 0.2513 and 0.2510 against 0.2500 with the bus 73% to
+       74% busy, against 80% (see above).
    * - test_random_closed_page seed 1
      - 84.8% of the activate bound against 85% (see above).
 

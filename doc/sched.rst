@@ -32,6 +32,28 @@ Queues
 
 The queue has two sides. The read side holds 128 host entries and 32
 maintenance entries, the write side 64 host entries and 32 maintenance entries.
+The depths are parameters of ``sf_sched``, set per group from ``sf_top``:
+
+=================== ======================== ======= ===========================
+``sf_sched``        ``sf_top``               Default Depth of
+=================== ======================== ======= ===========================
+``ReadDepth``       ``SchedReadDepth``       128     host read entries
+``WriteDepth``      ``WriteBufferDepth``     64      host write entries
+``MaintReadDepth``  ``SchedMaintReadDepth``  32      maintenance read entries
+``MaintWriteDepth`` ``SchedMaintWriteDepth`` 32      maintenance write entries
+``StepDepth``       ``SchedStepDepth``       128     step table and maintenance
+                                                     data buffer
+=================== ======================== ======= ===========================
+
+The defaults are the package values and also the largest depths allowed. Entry
+indices, slots and counts keep their package widths at every depth, so the
+issue stage, the host and the data path see the same ports from a reduced
+scheduler and need no parameters of their own. The host write side takes the
+write buffer's depth because a host write uses the entry of its buffer slot. A
+reduced scheduler of 16 reads, 8 writes, 4 maintenance read and write entries
+and 8 steps elaborates in Yosys and lints clean in Verilator. Note that below
+50 steps the write-back trigger can't be reached, so write-backs then go out
+with host batches or on the age cap.
 A host write uses the entry whose index equals its write data buffer slot, so
 the slot goes back to ``sf_host`` (``wdb_free_valid_o``) in the cycle after the
 write retires. Host reads take the lowest free entry.
@@ -195,7 +217,8 @@ each pair of turnarounds is shared by many writes. Read mode ends when one of
 these holds:
 
 * the pending host writes reach ``wr_hi_wm``,
-* the write-backs waiting in the step table reach the write-back trigger (30),
+* the write-backs waiting in the step table, together with the maintenance
+  writes pending outside a batch, reach the write-back trigger (50),
 * a write in the queue, or the oldest write-back waiting in the step table,
   has waited longer than ``age_cap``,
 * the reads are down to a trickle (see below).
@@ -215,39 +238,52 @@ leaves writes outside the batch out of its candidates, and stage 2 masks them
 again because stage-1 results are a cycle old. Writes returned by a retry are
 always open.
 
+A batch may count more write-backs than there are maintenance write entries.
+Its write-backs then wait at the head of the table until an entry frees, and
+the group stays in write mode meanwhile, because the batch's own write-backs
+free their entries ``alert_window`` cycles after their WRs. No rule ends a
+batch while write-backs of it are left, neither an empty write side nor the
+trickle rule nor reads over the age cap. Those write-backs would start the
+next batch at once, and the two modes would then alternate in short phases
+with a pair of turnarounds about every 70 cycles. A read therefore waits for
+one batch at most. A maintenance write that a
+retry returns, or that a batch left pending when it gave way to over-age
+reads, counts toward the trigger and joins the next batch. It has entered the
+write side, so it is never dropped or checked for dirt again.
+
 For example, with the reset watermarks (48 and 16) and 10 write-backs waiting,
 a batch that starts at 48 host writes drains 32 host writes and the 10
 write-backs, about 42 column commands between one pair of turnarounds. A
 rebuild at a 50% share under host reads alone delivers a write-back every
-four cycles, so its batches start every 120 cycles on the write-back trigger.
+four cycles, so its batches start every 200 cycles on the write-back trigger.
 
 A group with no eligible read takes a new snapshot in every write-mode cycle,
 with every pending host write down to ``wr_lo_wm`` and all of them below it,
 so a group that only writes drains everything it holds. A read that becomes
 eligible freezes the batch as it stands.
 
-Write mode also ends early when a read has waited longer than ``age_cap``, and
-read mode when a write has. A mode gives way when its own side is down to a
-trickle, with fewer than ``min_batch`` requests pending while the other side
-has at least ``min_batch``. Either switch waits until ``min_batch`` column
-commands have been sent in the current mode (four times that while the own
-side holds over-age requests), except that a mode with nothing eligible gives
-way at once. We apply the minimum batch to read mode too because otherwise a
-steady write stream over the cap would switch modes before any read could be
-activated. The high-watermark trigger also waits until read mode has sent as
-many column commands as the last write batch did, and, like every other switch,
-for the four minimum batches while reads are over age. Under a full write
-stream the watermark is met again as soon as a batch ends, and without this
-wait the reads would get ``min_batch`` slots against a whole batch of writes.
-The ages used for the mode decisions are the real ages of the entries and,
-for the write-backs in the step table, the age of the oldest one since its
-data arrived. Maintenance entries rank as over the age cap in the pick (see
-Maintenance) but count only with their real age here, so a single write-back
-never turns the group to writes. The age cap on the oldest waiting write-back
-is what drains the last write-backs of a walk when the hosts are idle or only
-read, since the trigger is then never reached. Write-backs waiting in the
-table also count as eligible writes for the mode switch, so a group whose
-write side is empty still turns to writes for them.
+Write mode also ends early when a read has waited longer than ``age_cap`` (once
+no write-back of the batch is left), and read mode when a write has. A mode
+gives way when its own side is down to a trickle, with fewer than ``min_batch``
+requests pending while the other side has at least ``min_batch``. Either switch
+waits until ``min_batch`` column commands have been sent in the current mode
+(four times that while the own side holds over-age requests), except that a
+mode with nothing eligible gives way at once. We apply the minimum batch to
+read mode too because otherwise a steady write stream over the cap would switch
+modes before any read could be activated. The high-watermark trigger also waits
+until read mode has sent as many column commands as the last write batch did,
+and, like every other switch, for the four minimum batches while reads are over
+age. Under a full write stream the watermark is met again as soon as a batch
+ends, and without this wait the reads would get ``min_batch`` slots against a
+whole batch of writes. The ages used for the mode decisions are the real ages
+of the entries and, for the write-backs in the step table, the age of the
+oldest one since its data arrived. Maintenance entries rank as over the age cap
+in the pick (see Maintenance) but count only with their real age here, so a
+single write-back never turns the group to writes. The age cap on the oldest
+waiting write-back is what drains the last write-backs of a walk when the hosts
+are idle or only read, since the trigger is then never reached. Write-backs
+waiting in the table also count as eligible writes for the mode switch, so a
+group whose write side is empty still turns to writes for them.
 
 The trickle rule is for a read port that is held back by its return slots. Such
 a port refills the queue at the rate its R channel frees slots, one line every
@@ -276,6 +312,7 @@ A rank counts as queued while it has a pending entry, and also while a
 request or write-back for it is in the enqueue stage and for one cycle after,
 because the queue's rank summary is registered and sees a new entry two
 cycles after its enqueue stage.
+
 * ``sched_cfg.sr_req`` closes the rank and sends SRE. The rank stays in
   self-refresh until the bit is cleared, then SRX is sent and the rank waits
   XS. Requests to the rank wait meanwhile.
@@ -315,7 +352,7 @@ because a returned command may have left the DIMM in another state.
 Maintenance
 ===========
 
-A step (``mnt_req_i``) takes a free entry k of the 64-entry step table and line
+A step (``mnt_req_i``) takes a free entry k of the 128-entry step table and line
 k of the maintenance data buffer, and keeps both until it reports its result.
 The table entry holds the line address, the step's kind, a dirty bit and the
 flags of the read data. A step is accepted only when a maintenance read entry
@@ -326,23 +363,23 @@ entry is free again when the read retires.
 
 When the data path writes line k (``mdb_wr_valid_i``), the write-back joins a
 queue of waiting write-backs in arrival order, with the cycle of its arrival as
-its age stamp. It takes no write entry yet. A write batch drains the waiting
-write-backs from the head of that queue, one per cycle, and each one takes a
-free maintenance write entry at that point. The dirty check is made there: if a
-host write to the line was enqueued after the step's read, while the read was
-in flight, while the write-back waited, or in the drain cycle itself (the host
-write in the enqueue stage is compared too), the write-back is dropped and the
-step reports ``MNT_DIRTY`` once that host write has retired. Otherwise the
-write-back enters the write side and is from then on an ordinary write. A
-later host write to the line records it as its blocker, and it is never
-dropped, also not when a retry returns it. The step reports ``MNT_WRITTEN``, or
-``MNT_UE`` for a line that read uncorrectable, when its write-back retires. A
-rebuild step still writes an uncorrectable line back, with poison, so it reads
-UE until a host writes it. A patrol or demand scrub step that reads
-uncorrectable never waits, writes nothing and reports ``MNT_UE`` as soon as
-its data has arrived. The poison flag travels in the top bit of
-``sched_col_t.slot`` of the maintenance WR, next to the six bits of the data
-buffer line.
+its age stamp (16 bits). It takes no write entry yet. A write batch drains the
+waiting write-backs from the head of that queue, one per cycle, and each one
+takes a free maintenance write entry at that point. The dirty check is made
+there: if a host write to the line was enqueued after the step's read, while
+the read was in flight, while the write-back waited, or in the drain cycle
+itself (the host write in the enqueue stage is compared too), the write-back is
+dropped and the step reports ``MNT_DIRTY`` once that host write has retired.
+Otherwise the write-back enters the write side and is from then on an ordinary
+write. A later host write to the line records it as its blocker, and it is
+never dropped, also not when a retry returns it. The step reports
+``MNT_WRITTEN``, or ``MNT_UE`` for a line that read uncorrectable, when its
+write-back retires. A rebuild step still writes an uncorrectable line back,
+with poison, so it reads UE until a host writes it. A patrol or demand scrub
+step that reads uncorrectable never waits, writes nothing and reports
+``MNT_UE`` as soon as its data has arrived. The poison flag travels in the top
+bit of ``sched_col_t.slot`` of the maintenance WR, next to the seven bits of
+the data buffer line.
 
 Note that a host write to the line of a waiting write-back finds no write to
 block on, because the write-back is not in the queue yet. The dirty bit is
@@ -353,6 +390,13 @@ the dirty bit, and when the batch reaches the write-back it is dropped. A host
 write enqueued one cycle after the drain finds the write-back in the queue and
 waits for it.
 
+The age of the oldest waiting write-back is the stamp's distance to the
+current cycle, which wraps after 65,536 cycles. Each step therefore also
+counts the half-periods of the stamp (every 32,768 cycles) that pass while its
+write-back waits, up to two. With two it counts as older than any age cap, so
+its age saturates and a long quiesce or self-refresh can't make a waiting
+write-back look young again.
+
 Steps are admitted at a bounded rate (the walk by its token bucket, scrub by
 its interval), so their entries outrank host requests younger than
 ``age_cap`` in both pick stages. In stage 1 a maintenance entry is the only
@@ -360,7 +404,7 @@ candidate of its bank, and in stage 2 it carries the over-age class. A
 step's read therefore waits only for bank timing, and its write-back only for
 the next write batch, never behind a full host queue.
 
-The data buffer is 64 lines of 2048 bits behind ``sf_ram_1r1w``. ``sf_issue``
+The data buffer is 128 lines of 2048 bits behind ``sf_ram_1r1w``. ``sf_issue``
 reads it with ``mdb_rd_en_i`` and gets the line in the next cycle.
 
 Sizing
@@ -368,49 +412,69 @@ Sizing
 
 A step holds its table entry and data buffer line from acceptance to its
 result, so by Little's law the entries in use equal the step rate times the
-step lifetime. At the largest share (SHARE 64, a step every four cycles per
-group) the lifetime is the read (queue wait, then RD to data at the buffer,
-about 35 cycles with the reset latencies), the wait in the table for a batch,
+step lifetime, and we size for the peak rather than the mean. At the largest
+share (SHARE 64, a step every four cycles per group) the lifetime is the read
+(queue wait, then RD to data at the buffer), the wait in the table for a batch,
 and the write (queue wait in the batch, then WR to retirement after
-``alert_window``, about 30 cycles).
+``alert_window``).
 
 =============================== ======= ==========================================
 Resource                        Per     Sized for
                                 group
 =============================== ======= ==========================================
-step table, data buffer lines   64      about 50 steps in flight at 0.25 steps per
-                                        cycle and a lifetime of about 200 cycles
-maintenance read entries        32      the reads in flight, about 9 (0.25 x 35)
-                                        with room for slower reads
-maintenance write entries       32      one batch of 30 write-backs, plus those
-                                        of the last batch inside ``alert_window``
-write-back trigger              30      a pair of turnarounds at most once every
-                                        120 cycles at a 50% share
+step table, data buffer lines   128     up to 103 steps in flight at SHARE 64,
+                                        where a table of 64 held the walk to 0.14
+                                        to 0.19 lines per cycle
+maintenance read entries        32      the reads in flight, which reach 32 at
+                                        SHARE 64 (see below)
+maintenance write entries       32      a batch of 50 write-backs, which recycles
+                                        them as its WRs retire
+write-back trigger              50      a pair of turnarounds every 200 cycles at
+                                        a 50% share
 =============================== ======= ==========================================
 
-With host reads only, a batch starts when 30 write-backs wait, which at one
-every four cycles is every 120 cycles, so a pair of turnarounds (9 to 12 cycles
-at DDR5-6400) costs under 10% of the data bus. A write-back waits 60 cycles
-for its batch on average and up to 120.
+With host reads only, a batch starts when 50 write-backs wait, which at one
+every four cycles is every 200 cycles. A write-back waits 100 cycles for its
+batch on average and up to 200. The batch drains about one write-back per
+cycle, and an entry is free again about 30 cycles after its write-back took it
+(``alert_window`` of 24 and the pick and issue stages), so 32 entries roughly
+keep up with the drain.
 
-The step lifetime is printed in simulation with ``+sched_stats``, per window
-of 4096 cycles and per scheduler: steps completed, mean and peak table entries
-in use, the lifetime from Little's law and the number of write batches. In
-``test_rebuild_share`` (seed 73, run by ``make test-top``, statistics added by
-hand) under saturated random host traffic the figures per window are:
+The statistics are printed in simulation with ``+sched_stats``, per window of
+4096 cycles and per scheduler: steps completed, mean and peak table entries in
+use, the lifetime from Little's law, the number of write batches, the peak
+maintenance read and write entries in use, and the cycles counted by the three
+observation counters (see Verification). In ``test_rebuild_share`` (seed 73)
+and ``test_rebuild_share_mix`` (seed 1), run by ``make test-top`` with the
+statistics added by hand, the figures per window while the walk runs at its
+share are:
 
-======= ============== ============== ================= ===============
-SHARE   steps          entries in     peak entries      lifetime
-        per window     use (mean)     in use            (cycles)
-======= ============== ============== ================= ===============
-13      182 to 215     20 to 24       35 to 38          439 to 523
-32      473 to 519     31 to 35       44 to 55          257 to 279
-64      552 to 634     39 to 47       60 to 64          254 to 333
-======= ============== ============== ================= ===============
+=========== =========== =========== ======== ========== ========
+SHARE       steps per   entries in  peak     lifetime   write
+            window      use (mean)  entries  (cycles)   batches
+=========== =========== =========== ======== ========== ========
+13          185 to 217  18 to 20    31 to 34 357 to 422 7 to 8
+32          500 to 550  39 to 42    60 to 66 299 to 344 10 to 11
+64          1000 to     53 to 61    71 to 87 208 to 248 20 to 21
+            1050
+64, mix     1013 to     57 to 63    77 to    230 to 249 30 to 34
+            1058                    103
+=========== =========== =========== ======== ========== ========
 
-The lifetime at SHARE 64 is longer than the estimate above, mostly from the
-wait for a batch, so the table fills and the walk reaches about 0.14 lines per
-cycle per group in that test instead of 0.25 (see Known issues).
+The table never refused a step in these runs. At SHARE 64 the read entries
+were all taken in every window, and a step waited for one in 47 to 435 cycles
+of a window with host reads only and in 243 to 958 with hosts reading and
+writing (up to 1,829 in the first windows of the walk). The walk still reaches
+its share (0.2496 to 0.2513 lines per cycle against 0.2500), because the token
+bucket keeps the steps it could not send. Write-backs waited in the table with
+every write entry taken in 270 to 527 cycles of a window with reads only and
+138 to 261 with the mix.
+
+With host reads only at SHARE 64 every batch holds exactly 50 write-backs,
+with 5.0 pairs of turnarounds per 1,000 cycles. A pair costs about 22 cycles
+in this traffic (11% of the cycles), and 19% of the cycles wait on timing, so
+the data bus is 70% busy, below the 80% the specification asks for (see Known
+issues).
 
 Refresh unit
 ============
@@ -543,27 +607,34 @@ banks and the DDR5-6400 timing set.
 =================== ================================================ ==========
 Run                 Measure                                          Result
 =================== ================================================ ==========
-``seq_read``        data-bus utilization, sequential reads, open     0.966
+``seq_read``        data-bus utilization, sequential reads, open     0.970
 ``seq_write``       data-bus utilization, sequential writes, open    0.962
-``seq_mix``         data-bus utilization, one reading and one        0.759
+``seq_mix``         data-bus utilization, one reading and one        0.755
                     writing port with the return-slot model
-``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.961
-``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.975
-``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.966
-``aged_25``         read phases, of them shorter than four minimum   322, 0
+``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.957
+``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.968
+``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.960
+``aged_25``         read phases, of them shorter than four minimum   261, 0
                     batches with over-age reads waiting
-``onebg_26``        ACT pairs at RRD_L, RD pairs at CCD_L, refresh   266, 1,670,
-                    closes within RTP + 2 of a RD (all-bank)         24
-``onebg_27``        the same, same-bank refresh                      4, 4,124,
-                                                                     110
+``onebg_26``        ACT pairs at RRD_L, RD pairs at CCD_L, refresh   186, 2,180,
+                    closes within RTP + 2 of a RD (all-bank)         25
+``onebg_27``        the same, same-bank refresh                      2, 4,163,
+                                                                     103
 =================== ================================================ ==========
+
+The runs without maintenance steps (the sequential, closed-page, ``aged``
+and ``onebg`` runs) give the same figures with the scheduler depths as
+parameters and with the step table of 128, the write-back trigger of 50 and
+the batch rules for write-backs. The figures listed before (0.966, 0.759,
+0.961, 0.975, 0.966, 322 read phases and the ``onebg`` counts) came from an
+earlier tree, which has not been run again.
 
 The ``seq_mix`` run models the sequential mix of the top-level test for one
 group: one port reads with a quota of 32 return slots, each held from enqueue
 until the line has gone out on R (24 cycles after the RD at the earliest, one
 line every two cycles), and one port writes a line every two cycles, two banks
 ahead of the reads. It reached 0.789 before write batches took a snapshot and
-0.759 with the current pick. In this traffic the reads run out after a few column commands,
+0.755 on the current tree. In this traffic the reads run out after a few column commands,
 so most batches start on the trickle rule and take only ``min_batch`` host
 writes, and each short batch costs a pair of turnarounds. Its limit remains
 the read port, which never has more than 32 lines between enqueue and R.

@@ -267,7 +267,8 @@ them.
      - read return buffer of each group (sf_host)
    * - ``WriteBufferDepth``
      - ``WdbDepth``
-     - write data buffer of each group (sf_host)
+     - write data buffer of each group (sf_host) and the host write entries
+       of each scheduler
    * - ``ReplayEntries``
      - ``ReplayDepth``
      - replay buffer (sf_issue)
@@ -277,6 +278,18 @@ them.
    * - ``ErrorLogEntries``
      - ``ErrorLogDepth``
      - error log (sf_ras)
+   * - ``SchedReadDepth``
+     - ``ReadQueueDepth``
+     - host read entries of each scheduler
+   * - ``SchedMaintReadDepth``
+     - ``MaintRdDepth``
+     - maintenance read entries of each scheduler
+   * - ``SchedMaintWriteDepth``
+     - ``MaintWrDepth``
+     - maintenance write entries of each scheduler
+   * - ``SchedStepDepth``
+     - ``MaintDepth``
+     - step table and maintenance data buffer of each scheduler
 
 Index fields in the shared types keep their full width at a reduced depth,
 so the units still connect to each other, and a reduced unit uses only the

@@ -213,6 +213,22 @@ counts in exactly one of the last four. The remaining walk cycles have SHARE
 at zero or come after the last line was sent. test_rebuild_share and
 test_rebuild_share_mix print the counters over each measurement window.
 
+The scheduler of group g keeps three more in ``tb_top.dut.g_group[g].u_sched``,
+which split the scheduler's side of ``obs_blk_sched`` and show whether the
+write-backs wait for write entries.
+
+======================== =====================================================
+Counter                  Cycles counted
+======================== =====================================================
+``obs_mnt_blk_table``    a step is offered and refused because the step table
+                         is full
+``obs_mnt_blk_rd_entry`` a step is offered and refused because every
+                         maintenance read entry is taken, with the table not
+                         full
+``obs_mnt_blk_wb_wait``  write-backs wait in the step table while every
+                         maintenance write entry is taken
+======================== =====================================================
+
 Running the tests
 =================
 

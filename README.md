@@ -90,14 +90,14 @@ parameter set.
 | Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 84.8%, 88.7% and 88.7%, one rank missed | `make test` (test_random_closed_page) |
 | Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 95.7%, 96.8% and 96.0% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
-| The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.820, with the walk at 0.2530 and 0.2525 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
+| The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.880, with the walk at 0.2500 and 0.2500 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
 | Degraded throughput against healthy, saturated reads | within 2% | 104.0% (garbage channel killed), 104.0% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
 | Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.942% of 100,000 through the ports (seed 91, 58 misses listed); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
-| Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 90 to 91% and 80 to 81% busy; at SHARE 64 0.1431 and 0.1417 lines per cycle against 0.2500 with the bus 79% busy (0.1833 and 0.1856 with the bus 73% busy when hosts read and write half and half), missed | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
+| Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 89 to 90% and 85% busy; at SHARE 64 0.2496 and 0.2500 lines per cycle against 0.2500 with the bus 70% busy (0.2513 and 0.2510 with the bus 73 to 74% busy when hosts read and write half and half), bus target missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +213.3 ps; every unit synthesized from the current RTL | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | four units routed clean and timed at both corners, see the layout table below; the others not laid out | `make pnr` |
 
