@@ -35,12 +35,12 @@ package sf_pkg;
   // Buffers and queues per group
   localparam int unsigned ReadQueueDepth  = 128;
   localparam int unsigned WriteQueueDepth = 64;
-  localparam int unsigned MaintDepth      = 64;
+  localparam int unsigned MaintDepth      = 128;
   localparam int unsigned MaintRdDepth    = 32;
   localparam int unsigned MaintWrDepth    = 32;
   localparam int unsigned RrbDepth        = 128;
   localparam int unsigned WdbDepth        = 64;
-  localparam int unsigned MdbDepth        = 64;
+  localparam int unsigned MdbDepth        = 128;
   localparam int unsigned ReplayDepth     = 64;
   localparam int unsigned InitListDepth   = 256;
   localparam int unsigned InitEntryWidth  = 64;
@@ -53,7 +53,9 @@ package sf_pkg;
   localparam int unsigned RrbIdxWidth     = $clog2(RrbDepth);
   localparam int unsigned WdbIdxWidth     = $clog2(WdbDepth);
   localparam int unsigned MdbIdxWidth     = $clog2(MdbDepth);
-  localparam int unsigned SlotWidth       = RrbIdxWidth;
+  // A maintenance write carries its poison flag above the data buffer line
+  localparam int unsigned SlotWidth       = (RrbIdxWidth > MdbIdxWidth) ? RrbIdxWidth
+                                                                        : MdbIdxWidth + 1;
   localparam int unsigned EntryIdxWidth   = $clog2(ReadQueueDepth);
   localparam int unsigned InitAddrWidth   = $clog2(InitListDepth);
   localparam int unsigned InitRetireLanes = 2;

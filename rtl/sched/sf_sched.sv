@@ -7,7 +7,15 @@
 module sf_sched
   import sf_pkg::*;
   import sf_sched_pkg::*;
-(
+#(
+    // Queue and step depths. The package values are the product's and the maxima that the index
+    // and slot widths at the ports are sized for.
+    parameter int unsigned ReadDepth       = ReadQueueDepth,
+    parameter int unsigned WriteDepth      = WriteQueueDepth,
+    parameter int unsigned MaintReadDepth  = MaintRdDepth,
+    parameter int unsigned MaintWriteDepth = MaintWrDepth,
+    parameter int unsigned StepDepth       = MaintDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -80,8 +88,16 @@ module sf_sched
     output logic join_refresh_issue_o
 );
 
+  localparam int unsigned RdEntries = ReadDepth + MaintReadDepth;
+  localparam int unsigned WrEntries = WriteDepth + MaintWriteDepth;
+  localparam int unsigned WrSelWidth = $clog2(WrEntries);
+  localparam int unsigned WrHostSelWidth = $clog2(WriteDepth);
   localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1);
   localparam int unsigned WrCountWidth = $clog2(NumWrEntries + 1);
+  localparam int unsigned StepIdxWidth = $clog2(StepDepth);
+  localparam int unsigned StepWaitWidth = $clog2(StepDepth + 1);
+  localparam int unsigned MaintRdEntryWidth = $clog2(MaintReadDepth);
+  localparam int unsigned MaintWrEntryWidth = $clog2(MaintWriteDepth);
 
   // Ports open one cycle after reset
   logic running_q;
@@ -117,28 +133,14 @@ module sf_sched
   logic                                             enq_wr_valid;
   dram_addr_t                                       enq_wr_addr;
   logic       [    WdbIdxWidth-1:0]                 enq_wr_idx;
-  logic       [   NumRdEntries-1:0]                 rd_valid;
-  logic       [   NumWrEntries-1:0]                 wr_valid;
+  logic       [      RdEntries-1:0]                 rd_valid;
+  logic       [      WrEntries-1:0]                 wr_valid;
   logic       [                2:0]                 lookup_found;
   logic       [                2:0][WrIdxWidth-1:0] lookup_idx;
   logic       [                2:0]                 lookup_issued;
   dram_addr_t [                2:0]                 lookup_addr;
-  logic       [                1:0]                 rd_alloc_valid;
-  logic       [                1:0][RdIdxWidth-1:0] rd_alloc_idx;
-  dram_addr_t [                1:0]                 rd_alloc_addr;
-  logic       [                1:0][ SlotWidth-1:0] rd_alloc_slot;
-  logic       [                1:0]                 rd_alloc_blk_valid;
-  logic       [                1:0][WrIdxWidth-1:0] rd_alloc_blk_idx;
-  logic       [                1:0]                 rd_alloc_blk_issued;
-  logic       [                1:0]                 rd_alloc_hit;
-  logic       [                1:0]                 wr_alloc_valid;
-  logic       [                1:0][WrIdxWidth-1:0] wr_alloc_idx;
-  dram_addr_t [                1:0]                 wr_alloc_addr;
-  logic       [                1:0][ SlotWidth-1:0] wr_alloc_slot;
-  logic       [                1:0]                 wr_alloc_blk_valid;
-  logic       [                1:0][WrIdxWidth-1:0] wr_alloc_blk_idx;
-  logic       [                1:0]                 wr_alloc_blk_issued;
-  logic       [                1:0]                 wr_alloc_hit;
+  alloc_t     [                1:0]                 rd_alloc;
+  alloc_t     [                1:0]                 wr_alloc;
   logic                                             young_clear_valid;
   logic       [     WrIdxWidth-1:0]                 young_clear_idx;
   logic                                             fresh_act;
@@ -173,12 +175,17 @@ module sf_sched
   logic                                             wb_drain;
   logic       [ StepCountWidth-1:0]                 wb_wait_count;
   logic                                             wb_wait_aged;
+  logic                                             wb_wait_any;
   logic                                             wb_wait_ready;
   logic                                             wb_poison;
   logic                                             maint_busy;
-  mnt_kind_e  [     MaintDepth-1:0]                 maint_kind;
+  mnt_kind_e  [      StepDepth-1:0]                 maint_kind;
 
-  sf_sched_maint u_maint (
+  sf_sched_maint #(
+      .Depth  (StepDepth),
+      .RdDepth(MaintReadDepth),
+      .WrDepth(MaintWriteDepth)
+  ) u_maint (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .accept_ok_i       (running_q),
@@ -187,41 +194,57 @@ module sf_sched
       .mnt_req_i         (mnt_req_i),
       .mnt_req_ready_o   (mnt_req_ready_o),
       .accept_valid_o    (mnt_accept),
-      .accept_slot_o     (mnt_accept_slot),
-      .accept_entry_o    (mnt_accept_entry),
-      .rd_entry_valid_i  (rd_valid[NumRdEntries-1:ReadQueueDepth]),
-      .wr_entry_valid_i  (wr_valid[NumWrEntries-1:WriteQueueDepth]),
-      .read_alloc_valid_i(rd_alloc_valid[1]),
-      .read_alloc_slot_i (MdbIdxWidth'(rd_alloc_slot[1])),
+      .accept_slot_o     (mnt_accept_slot[StepIdxWidth-1:0]),
+      .accept_entry_o    (mnt_accept_entry[MaintRdEntryWidth-1:0]),
+      .rd_entry_valid_i  (rd_valid[RdEntries-1:ReadDepth]),
+      .wr_entry_valid_i  (wr_valid[WrEntries-1:WriteDepth]),
+      .read_alloc_valid_i(rd_alloc[1].valid),
+      .read_alloc_slot_i (StepIdxWidth'(rd_alloc[1].slot)),
       .host_wr_valid_i   (enq_wr_valid),
       .host_wr_addr_i    (enq_wr_addr),
       .host_wr_idx_i     (enq_wr_idx),
       .drain_i           (wb_drain),
-      .wait_count_o      (wb_wait_count),
+      .wait_count_o      (wb_wait_count[StepWaitWidth-1:0]),
       .wait_aged_o       (wb_wait_aged),
+      .wait_any_o        (wb_wait_any),
       .wait_ready_o      (wb_wait_ready),
       .wb_valid_o        (wb_valid),
       .wb_drop_o         (wb_drop),
-      .wb_slot_o         (wb_slot),
-      .wb_entry_o        (wb_entry),
+      .wb_slot_o         (wb_slot[StepIdxWidth-1:0]),
+      .wb_entry_o        (wb_entry[MaintWrEntryWidth-1:0]),
       .wb_addr_o         (wb_addr),
       .wb_poison_o       (wb_poison),
       .wr_retire_valid_i (wr_retire_valid_i),
       .wr_retire_maint_i (wr_retire_i.maint),
       .wr_retire_idx_i   (wr_retire_i.idx),
       .mdb_wr_valid_i    (mdb_wr_valid_i),
-      .mdb_wr_slot_i     (mdb_wr_slot_i),
+      .mdb_wr_slot_i     (mdb_wr_slot_i[StepIdxWidth-1:0]),
       .mdb_wr_data_i     (mdb_wr_data_i),
       .mdb_wr_ue_i       (mdb_wr_ue_i),
       .mdb_wr_mismatch_i (mdb_wr_mismatch_i),
       .mdb_rd_en_i       (mdb_rd_en_i),
-      .mdb_rd_slot_i     (mdb_rd_slot_i),
+      .mdb_rd_slot_i     (mdb_rd_slot_i[StepIdxWidth-1:0]),
       .mdb_rd_data_o     (mdb_rd_data_o),
       .mnt_done_valid_o  (mnt_done_valid_o),
       .mnt_done_o        (mnt_done_o),
       .kind_o            (maint_kind),
       .busy_o            (maint_busy)
   );
+
+  // A reduced scheduler keeps the package widths at its ports
+  if (StepIdxWidth < MdbIdxWidth) begin : g_step_pad
+    assign mnt_accept_slot[MdbIdxWidth-1:StepIdxWidth] = '0;
+    assign wb_slot[MdbIdxWidth-1:StepIdxWidth]         = '0;
+  end
+  if (StepWaitWidth < StepCountWidth) begin : g_wait_pad
+    assign wb_wait_count[StepCountWidth-1:StepWaitWidth] = '0;
+  end
+  if (MaintRdEntryWidth < MaintRdIdxWidth) begin : g_rd_entry_pad
+    assign mnt_accept_entry[MaintRdIdxWidth-1:MaintRdEntryWidth] = '0;
+  end
+  if (MaintWrEntryWidth < MaintWrIdxWidth) begin : g_wr_entry_pad
+    assign wb_entry[MaintWrIdxWidth-1:MaintWrEntryWidth] = '0;
+  end
 
   logic wb_alloc;
   assign wb_alloc = wb_valid && !wb_drop;
@@ -301,64 +324,53 @@ module sf_sched
   logic read_hold_q;
   logic rd_bank_idle;
 
-  sf_sched_enq u_enq (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .running_i            (running_q),
-      .rd_req_valid_i       (rd_req_valid_i),
-      .rd_req_i             (rd_req_i),
-      .rd_req_ready_o       (rd_req_ready_o),
-      .wr_req_valid_i       (wr_req_valid_i),
-      .wr_req_i             (wr_req_i),
-      .wr_req_ready_o       (wr_req_ready_o),
-      .accept_o             (host_accept),
-      .mnt_accept_i         (mnt_accept),
-      .mnt_accept_slot_i    (mnt_accept_slot),
-      .mnt_accept_entry_i   (mnt_accept_entry),
-      .mnt_req_i            (mnt_req_i),
-      .wb_valid_i           (wb_valid),
-      .wb_alloc_i           (wb_alloc),
-      .wb_slot_i            (wb_slot),
-      .wb_entry_i           (wb_entry),
-      .wb_addr_i            (wb_addr),
-      .wb_poison_i          (wb_poison),
-      .lookup_addr_o        (lookup_addr),
-      .lookup_found_i       (lookup_found),
-      .lookup_idx_i         (lookup_idx),
-      .lookup_issued_i      (lookup_issued),
-      .rd_host_valid_i      (rd_valid[ReadQueueDepth-1:0]),
-      .bank_open_i          (bank_open),
-      .bank_open_d_i        (bank_open_d),
-      .bank_row_d_i         (bank_row_d),
-      .act_ok_i             (act_ok),
-      .rd_bank_idle_i       (rd_bank_idle),
-      .read_open_i          (!write_mode_q && !read_hold_q),
-      .rd_alloc_valid_o     (rd_alloc_valid),
-      .rd_alloc_idx_o       (rd_alloc_idx),
-      .rd_alloc_addr_o      (rd_alloc_addr),
-      .rd_alloc_slot_o      (rd_alloc_slot),
-      .rd_alloc_blk_valid_o (rd_alloc_blk_valid),
-      .rd_alloc_blk_idx_o   (rd_alloc_blk_idx),
-      .rd_alloc_blk_issued_o(rd_alloc_blk_issued),
-      .rd_alloc_hit_o       (rd_alloc_hit),
-      .wr_alloc_valid_o     (wr_alloc_valid),
-      .wr_alloc_idx_o       (wr_alloc_idx),
-      .wr_alloc_addr_o      (wr_alloc_addr),
-      .wr_alloc_slot_o      (wr_alloc_slot),
-      .wr_alloc_blk_valid_o (wr_alloc_blk_valid),
-      .wr_alloc_blk_idx_o   (wr_alloc_blk_idx),
-      .wr_alloc_blk_issued_o(wr_alloc_blk_issued),
-      .wr_alloc_hit_o       (wr_alloc_hit),
-      .young_clear_valid_o  (young_clear_valid),
-      .young_clear_idx_o    (young_clear_idx),
-      .host_wr_valid_o      (enq_wr_valid),
-      .host_wr_addr_o       (enq_wr_addr),
-      .host_wr_idx_o        (enq_wr_idx),
-      .fresh_act_o          (fresh_act),
-      .fresh_addr_o         (fresh_addr),
-      .fresh_idx_o          (fresh_idx),
-      .rank_busy_o          (enq_rank_busy),
-      .busy_o               (enq_busy)
+  sf_sched_enq #(
+      .ReadDepth (ReadDepth),
+      .WriteDepth(WriteDepth)
+  ) u_enq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .running_i          (running_q),
+      .rd_req_valid_i     (rd_req_valid_i),
+      .rd_req_i           (rd_req_i),
+      .rd_req_ready_o     (rd_req_ready_o),
+      .wr_req_valid_i     (wr_req_valid_i),
+      .wr_req_i           (wr_req_i),
+      .wr_req_ready_o     (wr_req_ready_o),
+      .accept_o           (host_accept),
+      .mnt_accept_i       (mnt_accept),
+      .mnt_accept_slot_i  (mnt_accept_slot),
+      .mnt_accept_entry_i (mnt_accept_entry),
+      .mnt_req_i          (mnt_req_i),
+      .wb_valid_i         (wb_valid),
+      .wb_alloc_i         (wb_alloc),
+      .wb_slot_i          (wb_slot),
+      .wb_entry_i         (wb_entry),
+      .wb_addr_i          (wb_addr),
+      .wb_poison_i        (wb_poison),
+      .lookup_addr_o      (lookup_addr),
+      .lookup_found_i     (lookup_found),
+      .lookup_idx_i       (lookup_idx),
+      .lookup_issued_i    (lookup_issued),
+      .rd_host_valid_i    (rd_valid[ReadDepth-1:0]),
+      .bank_open_i        (bank_open),
+      .bank_open_d_i      (bank_open_d),
+      .bank_row_d_i       (bank_row_d),
+      .act_ok_i           (act_ok),
+      .rd_bank_idle_i     (rd_bank_idle),
+      .read_open_i        (!write_mode_q && !read_hold_q),
+      .rd_alloc_o         (rd_alloc),
+      .wr_alloc_o         (wr_alloc),
+      .young_clear_valid_o(young_clear_valid),
+      .young_clear_idx_o  (young_clear_idx),
+      .host_wr_valid_o    (enq_wr_valid),
+      .host_wr_addr_o     (enq_wr_addr),
+      .host_wr_idx_o      (enq_wr_idx),
+      .fresh_act_o        (fresh_act),
+      .fresh_addr_o       (fresh_addr),
+      .fresh_idx_o        (fresh_idx),
+      .rank_busy_o        (enq_rank_busy),
+      .busy_o             (enq_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -370,123 +382,114 @@ module sf_sched
   logic                                         requeue_wr;
   logic       [  WrIdxWidth-1:0]                requeue_wr_idx;
   logic                                         retire_wr;
-  logic       [NumWrEntries-1:0]                wr_open;
-  logic       [NumRdEntries-1:0]                rd_col_ready;
-  logic       [NumRdEntries-1:0]                rd_col_top;
-  logic       [NumRdEntries-1:0]                rd_row_ready;
-  logic       [NumRdEntries-1:0]                rd_row_top;
-  logic       [NumRdEntries-1:0]                rd_row_over;
-  logic       [NumRdEntries-1:0]                rd_row_act;
-  logic       [NumRdEntries-1:0]                rd_other_hit;
-  dram_addr_t [NumRdEntries-1:0]                rd_addr;
-  logic       [NumRdEntries-1:0][SlotWidth-1:0] rd_slot;
+  logic       [   WrEntries-1:0]                wr_open;
+  logic       [   RdEntries-1:0]                rd_col_ready;
+  logic       [   RdEntries-1:0]                rd_col_top;
+  logic       [   RdEntries-1:0]                rd_row_ready;
+  logic       [   RdEntries-1:0]                rd_row_top;
+  logic       [   RdEntries-1:0]                rd_row_over;
+  logic       [   RdEntries-1:0]                rd_row_act;
+  logic       [   RdEntries-1:0]                rd_other_hit;
+  dram_addr_t [   RdEntries-1:0]                rd_addr;
+  logic       [   RdEntries-1:0][SlotWidth-1:0] rd_slot;
   logic                                         rd_any_valid;
   logic                                         rd_any_issued;
   logic                                         rd_any_elig;
   logic                                         rd_host_aged;
   logic       [RdCountWidth-1:0]                rd_pend_count;
   logic       [    MaxRanks-1:0]                rd_rank_busy;
-  logic       [NumWrEntries-1:0]                wr_col_ready;
-  logic       [NumWrEntries-1:0]                wr_col_top;
-  logic       [NumWrEntries-1:0]                wr_row_ready;
-  logic       [NumWrEntries-1:0]                wr_row_top;
-  logic       [NumWrEntries-1:0]                wr_row_over;
-  logic       [NumWrEntries-1:0]                wr_row_act;
-  logic       [NumWrEntries-1:0]                wr_other_hit;
-  dram_addr_t [NumWrEntries-1:0]                wr_addr;
-  logic       [NumWrEntries-1:0][SlotWidth-1:0] wr_slot;
+  logic       [   WrEntries-1:0]                wr_col_ready;
+  logic       [   WrEntries-1:0]                wr_col_top;
+  logic       [   WrEntries-1:0]                wr_row_ready;
+  logic       [   WrEntries-1:0]                wr_row_top;
+  logic       [   WrEntries-1:0]                wr_row_over;
+  logic       [   WrEntries-1:0]                wr_row_act;
+  logic       [   WrEntries-1:0]                wr_other_hit;
+  dram_addr_t [   WrEntries-1:0]                wr_addr;
+  logic       [   WrEntries-1:0][SlotWidth-1:0] wr_slot;
   logic                                         wr_any_valid;
   logic                                         wr_any_issued;
   logic                                         wr_any_elig;
   logic                                         wr_host_aged;
   logic                                         wr_maint_aged;
   logic       [WrCountWidth-1:0]                wr_maint_count;
-  logic       [NumWrEntries-1:0]                wr_pend;
+  logic       [   WrEntries-1:0]                wr_pend;
   logic       [WrCountWidth-1:0]                wr_pend_count;
   logic       [    MaxRanks-1:0]                wr_rank_busy;
 
-  sf_sched_sides u_sides (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .sched_cfg_i          (sched_cfg_i),
-      .col_q_i              (col_q),
-      .row_q_i              (row_q),
-      .rd_retire_valid_i    (rd_retire_valid_i),
-      .rd_retire_i          (rd_retire_i),
-      .wr_retire_valid_i    (wr_retire_valid_i),
-      .wr_retire_i          (wr_retire_i),
-      .col_requeue_valid_i  (col_requeue_valid_i),
-      .col_requeue_i        (col_requeue_i),
-      .rd_alloc_valid_i     (rd_alloc_valid),
-      .rd_alloc_idx_i       (rd_alloc_idx),
-      .rd_alloc_addr_i      (rd_alloc_addr),
-      .rd_alloc_slot_i      (rd_alloc_slot),
-      .rd_alloc_blk_valid_i (rd_alloc_blk_valid),
-      .rd_alloc_blk_idx_i   (rd_alloc_blk_idx),
-      .rd_alloc_blk_issued_i(rd_alloc_blk_issued),
-      .rd_alloc_hit_i       (rd_alloc_hit),
-      .wr_alloc_valid_i     (wr_alloc_valid),
-      .wr_alloc_idx_i       (wr_alloc_idx),
-      .wr_alloc_addr_i      (wr_alloc_addr),
-      .wr_alloc_slot_i      (wr_alloc_slot),
-      .wr_alloc_blk_valid_i (wr_alloc_blk_valid),
-      .wr_alloc_blk_idx_i   (wr_alloc_blk_idx),
-      .wr_alloc_blk_issued_i(wr_alloc_blk_issued),
-      .wr_alloc_hit_i       (wr_alloc_hit),
-      .young_clear_valid_i  (young_clear_valid),
-      .young_clear_idx_i    (young_clear_idx),
-      .lookup_addr_i        (lookup_addr),
-      .lookup_found_o       (lookup_found),
-      .lookup_idx_o         (lookup_idx),
-      .lookup_issued_o      (lookup_issued),
-      .bank_close_i         (bank_close),
-      .bank_open_i          (bank_open),
-      .col_ok_rd_i          (col_ok_rd),
-      .col_ok_wr_i          (col_ok_wr),
-      .act_ok_i             (act_ok),
-      .pre_ok_i             (pre_ok),
-      .wr_open_i            (wr_open),
-      .issue_wr_o           (issue_wr),
-      .issue_wr_idx_o       (issue_wr_idx),
-      .requeue_wr_o         (requeue_wr),
-      .requeue_wr_idx_o     (requeue_wr_idx),
-      .retire_wr_o          (retire_wr),
-      .rd_col_ready_o       (rd_col_ready),
-      .rd_col_top_o         (rd_col_top),
-      .rd_row_ready_o       (rd_row_ready),
-      .rd_row_top_o         (rd_row_top),
-      .rd_row_over_o        (rd_row_over),
-      .rd_row_act_o         (rd_row_act),
-      .rd_other_hit_o       (rd_other_hit),
-      .rd_addr_o            (rd_addr),
-      .rd_slot_o            (rd_slot),
-      .rd_valid_o           (rd_valid),
-      .rd_any_valid_o       (rd_any_valid),
-      .rd_any_issued_o      (rd_any_issued),
-      .rd_any_elig_o        (rd_any_elig),
-      .rd_host_aged_o       (rd_host_aged),
-      .rd_pend_count_o      (rd_pend_count),
-      .rd_rank_busy_o       (rd_rank_busy),
-      .rd_bank_idle_o       (rd_bank_idle),
-      .wr_col_ready_o       (wr_col_ready),
-      .wr_col_top_o         (wr_col_top),
-      .wr_row_ready_o       (wr_row_ready),
-      .wr_row_top_o         (wr_row_top),
-      .wr_row_over_o        (wr_row_over),
-      .wr_row_act_o         (wr_row_act),
-      .wr_other_hit_o       (wr_other_hit),
-      .wr_addr_o            (wr_addr),
-      .wr_slot_o            (wr_slot),
-      .wr_valid_o           (wr_valid),
-      .wr_any_valid_o       (wr_any_valid),
-      .wr_any_issued_o      (wr_any_issued),
-      .wr_any_elig_o        (wr_any_elig),
-      .wr_host_aged_o       (wr_host_aged),
-      .wr_maint_aged_o      (wr_maint_aged),
-      .wr_maint_count_o     (wr_maint_count),
-      .wr_pend_o            (wr_pend),
-      .wr_pend_count_o      (wr_pend_count),
-      .wr_rank_busy_o       (wr_rank_busy)
+  sf_sched_sides #(
+      .ReadDepth      (ReadDepth),
+      .WriteDepth     (WriteDepth),
+      .MaintReadDepth (MaintReadDepth),
+      .MaintWriteDepth(MaintWriteDepth)
+  ) u_sides (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .sched_cfg_i        (sched_cfg_i),
+      .col_q_i            (col_q),
+      .row_q_i            (row_q),
+      .rd_retire_valid_i  (rd_retire_valid_i),
+      .rd_retire_i        (rd_retire_i),
+      .wr_retire_valid_i  (wr_retire_valid_i),
+      .wr_retire_i        (wr_retire_i),
+      .col_requeue_valid_i(col_requeue_valid_i),
+      .col_requeue_i      (col_requeue_i),
+      .rd_alloc_i         (rd_alloc),
+      .wr_alloc_i         (wr_alloc),
+      .young_clear_valid_i(young_clear_valid),
+      .young_clear_idx_i  (young_clear_idx),
+      .lookup_addr_i      (lookup_addr),
+      .lookup_found_o     (lookup_found),
+      .lookup_idx_o       (lookup_idx),
+      .lookup_issued_o    (lookup_issued),
+      .bank_close_i       (bank_close),
+      .bank_open_i        (bank_open),
+      .col_ok_rd_i        (col_ok_rd),
+      .col_ok_wr_i        (col_ok_wr),
+      .act_ok_i           (act_ok),
+      .pre_ok_i           (pre_ok),
+      .wr_open_i          (wr_open),
+      .issue_wr_o         (issue_wr),
+      .issue_wr_idx_o     (issue_wr_idx),
+      .requeue_wr_o       (requeue_wr),
+      .requeue_wr_idx_o   (requeue_wr_idx),
+      .retire_wr_o        (retire_wr),
+      .rd_col_ready_o     (rd_col_ready),
+      .rd_col_top_o       (rd_col_top),
+      .rd_row_ready_o     (rd_row_ready),
+      .rd_row_top_o       (rd_row_top),
+      .rd_row_over_o      (rd_row_over),
+      .rd_row_act_o       (rd_row_act),
+      .rd_other_hit_o     (rd_other_hit),
+      .rd_addr_o          (rd_addr),
+      .rd_slot_o          (rd_slot),
+      .rd_valid_o         (rd_valid),
+      .rd_any_valid_o     (rd_any_valid),
+      .rd_any_issued_o    (rd_any_issued),
+      .rd_any_elig_o      (rd_any_elig),
+      .rd_host_aged_o     (rd_host_aged),
+      .rd_pend_count_o    (rd_pend_count),
+      .rd_rank_busy_o     (rd_rank_busy),
+      .rd_bank_idle_o     (rd_bank_idle),
+      .wr_col_ready_o     (wr_col_ready),
+      .wr_col_top_o       (wr_col_top),
+      .wr_row_ready_o     (wr_row_ready),
+      .wr_row_top_o       (wr_row_top),
+      .wr_row_over_o      (wr_row_over),
+      .wr_row_act_o       (wr_row_act),
+      .wr_other_hit_o     (wr_other_hit),
+      .wr_addr_o          (wr_addr),
+      .wr_slot_o          (wr_slot),
+      .wr_valid_o         (wr_valid),
+      .wr_any_valid_o     (wr_any_valid),
+      .wr_any_issued_o    (wr_any_issued),
+      .wr_any_elig_o      (wr_any_elig),
+      .wr_host_aged_o     (wr_host_aged),
+      .wr_maint_aged_o    (wr_maint_aged),
+      .wr_maint_count_o   (wr_maint_count),
+      .wr_pend_o          (wr_pend),
+      .wr_pend_count_o    (wr_pend_count),
+      .wr_rank_busy_o     (wr_rank_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -553,7 +556,10 @@ module sf_sched
   // Read and write modes
   // ---------------------------------------------------------------------------
 
-  sf_sched_mode u_mode (
+  sf_sched_mode #(
+      .WriteDepth     (WriteDepth),
+      .MaintWriteDepth(MaintWriteDepth)
+  ) u_mode (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .sched_cfg_i     (sched_cfg_i),
@@ -573,20 +579,21 @@ module sf_sched
       .wr_pend_i       (wr_pend),
       .wb_wait_count_i (wb_wait_count),
       .wb_wait_aged_i  (wb_wait_aged),
+      .wb_wait_any_i   (wb_wait_any),
       .wb_wait_ready_i (wb_wait_ready),
       .wb_take_i       (wb_valid),
       .wb_alloc_i      (wb_alloc),
-      .wb_alloc_idx_i  (WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_entry)),
+      .wb_alloc_idx_i  (WrIdxWidth'(WriteDepth) + WrIdxWidth'(wb_entry)),
       .wb_drain_o      (wb_drain),
       .write_mode_o    (write_mode_q),
       .read_hold_o     (read_hold_q),
       .wr_open_o       (wr_open)
   );
 
-  logic [NumRdEntries-1:0] rd_col_open;
-  logic [NumRdEntries-1:0] rd_row_open;
-  logic [NumWrEntries-1:0] wr_col_open;
-  logic [NumWrEntries-1:0] wr_row_open;
+  logic [RdEntries-1:0] rd_col_open;
+  logic [RdEntries-1:0] rd_row_open;
+  logic [WrEntries-1:0] wr_col_open;
+  logic [WrEntries-1:0] wr_row_open;
 
   assign rd_col_open = read_hold_q ? '0 : rd_col_ready;
   assign rd_row_open = read_hold_q ? '0 : rd_row_ready;
@@ -597,14 +604,17 @@ module sf_sched
 
   `SF_ASSERT_NEVER(
       WriteOutsideBatch,
-      write_mode_q && col_pick.valid && col_pick.write && !wr_open[WrIdxWidth'(col_pick.idx)],
+      write_mode_q && col_pick.valid && col_pick.write && !wr_open[col_pick.idx[WrSelWidth-1:0]],
       clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Stage 2
   // ---------------------------------------------------------------------------
 
-  sf_sched_pick u_pick (
+  sf_sched_pick #(
+      .RdEntries(RdEntries),
+      .WrEntries(WrEntries)
+  ) u_pick (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .timing_cfg_i  (timing_cfg_q),
@@ -662,18 +672,18 @@ module sf_sched
       col_cmd_q.addr  <= col_pick.addr;
       col_cmd_q.slot  <= col_slot;
       if (col_pick.write) begin
-        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(WriteQueueDepth);
+        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(WriteDepth);
         col_cmd_q.entry.write <= 1'b1;
-        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(WriteQueueDepth);
-        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(WriteQueueDepth))
-                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(WriteQueueDepth))
+        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(WriteDepth);
+        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(WriteDepth))
+                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(WriteDepth))
                                : EntryIdxWidth'(col_pick.idx);
       end else begin
-        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(ReadQueueDepth);
+        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(ReadDepth);
         col_cmd_q.entry.write <= 1'b0;
-        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(ReadQueueDepth);
-        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(ReadQueueDepth))
-                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(ReadQueueDepth))
+        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(ReadDepth);
+        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(ReadDepth))
+                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(ReadDepth))
                                : EntryIdxWidth'(col_pick.idx);
       end
     end
@@ -681,9 +691,9 @@ module sf_sched
 
   // Step kind of a maintenance command, from the step's slot
   always_comb begin
-    logic [MdbIdxWidth-1:0] step;
+    logic [StepIdxWidth-1:0] step;
     col_cmd_o      = col_cmd_q;
-    step           = col_cmd_q.slot[MdbIdxWidth-1:0];
+    step           = col_cmd_q.slot[StepIdxWidth-1:0];
     col_cmd_o.kind = MNT_SCRUB_PATROL;
     if (col_cmd_q.maint && col_cmd_q.op != COL_NOP) begin
       col_cmd_o.kind = maint_kind[step];
@@ -730,7 +740,13 @@ module sf_sched
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SF_ASSERT_NEVER(WriteSlotBusy, enq_wr_valid && wr_valid[WrIdxWidth'(enq_wr_idx)], clk_i, rst_ni)
+  logic [WriteDepth-1:0] wr_host_valid;
+  assign wr_host_valid = wr_valid[WriteDepth-1:0];
+
+  `SF_ASSERT_NEVER(WriteSlotBusy, enq_wr_valid && wr_host_valid[enq_wr_idx[WrHostSelWidth-1:0]],
+                   clk_i, rst_ni)
+  `SF_ASSERT_NEVER(WriteSlotRange, wr_req_valid_i && int'(wr_req_i.slot) >= int'(WriteDepth),
+                   clk_i, rst_ni)
   `SF_ASSERT_NEVER(ReadWhileWriteReturned, read_hold_q && col_pick.valid && !col_pick.write, clk_i,
                    rst_ni)
   `SF_COVER(ReadHold, read_hold_q, clk_i, rst_ni)
@@ -744,6 +760,29 @@ module sf_sched
       rst_ni)
 
 `ifndef SYNTHESIS
+  // Observation counters, read by the testbench over its measurement window
+  longint obs_mnt_blk_table;
+  longint obs_mnt_blk_rd_entry;
+  longint obs_mnt_blk_wb_wait;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_mnt_blk_table    <= 0;
+      obs_mnt_blk_rd_entry <= 0;
+      obs_mnt_blk_wb_wait  <= 0;
+    end else begin
+      if (mnt_req_valid_i && running_q && !u_maint.free_valid) begin
+        obs_mnt_blk_table <= obs_mnt_blk_table + 1;
+      end
+      if (mnt_req_valid_i && running_q && u_maint.free_valid && !u_maint.rd_free_valid) begin
+        obs_mnt_blk_rd_entry <= obs_mnt_blk_rd_entry + 1;
+      end
+      if (wb_wait_any && !u_maint.wr_free_valid) begin
+        obs_mnt_blk_wb_wait <= obs_mnt_blk_wb_wait + 1;
+      end
+    end
+  end
+
   // Step lifetime by Little's law, printed per window of 4096 cycles with +sched_stats
   localparam int unsigned StatsWindow = 4096;
 
@@ -753,6 +792,9 @@ module sf_sched
   longint stats_steps;
   longint stats_batches;
   int     stats_busy_peak;
+  int     stats_rd_peak;
+  int     stats_wr_peak;
+  longint stats_blk_base   [3];
   bit     stats_write_mode;
 
   initial stats_on = $test$plusargs("sched_stats");
@@ -762,12 +804,21 @@ module sf_sched
       stats_cycles     <= 0;
       stats_busy_sum   <= 0;
       stats_busy_peak  <= 0;
+      stats_rd_peak    <= 0;
+      stats_wr_peak    <= 0;
       stats_steps      <= 0;
       stats_batches    <= 0;
       stats_write_mode <= 0;
+      stats_blk_base   <= '{default: 0};
     end else if (stats_on) begin
       int busy_now;
+      int rd_now;
+      int wr_now;
       busy_now = $countones(u_maint.busy_q);
+      rd_now   = $countones(rd_valid[RdEntries-1:ReadDepth]);
+      wr_now   = $countones(wr_valid[WrEntries-1:WriteDepth]);
+      stats_rd_peak    <= (rd_now > stats_rd_peak) ? rd_now : stats_rd_peak;
+      stats_wr_peak    <= (wr_now > stats_wr_peak) ? wr_now : stats_wr_peak;
       stats_busy_sum   <= stats_busy_sum + longint'(busy_now);
       stats_busy_peak  <= (busy_now > stats_busy_peak) ? busy_now : stats_busy_peak;
       stats_steps      <= stats_steps + longint'(mnt_done_valid_o);
@@ -777,22 +828,29 @@ module sf_sched
       if (stats_cycles == longint'(StatsWindow) - 1) begin
         if (stats_steps != 0) begin
           $display(
-              "%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches",
+              "%m: %0d steps in %0d cycles, mean %0.1f in flight (peak %0d), lifetime %0.1f cycles, %0d write batches, peak maintenance entries %0d read %0d write, blocked cycles %0d table %0d read entry %0d write-back wait",
               stats_steps, StatsWindow, real'(stats_busy_sum) / real'(StatsWindow),
-              stats_busy_peak, real'(stats_busy_sum) / real'(stats_steps), stats_batches);
+              stats_busy_peak, real'(stats_busy_sum) / real'(stats_steps), stats_batches,
+              stats_rd_peak, stats_wr_peak, obs_mnt_blk_table - stats_blk_base[0],
+              obs_mnt_blk_rd_entry - stats_blk_base[1], obs_mnt_blk_wb_wait - stats_blk_base[2]);
         end
-        stats_cycles    <= 0;
-        stats_busy_sum  <= 0;
-        stats_busy_peak <= 0;
-        stats_steps     <= 0;
-        stats_batches   <= 0;
+        stats_blk_base[0] <= obs_mnt_blk_table;
+        stats_blk_base[1] <= obs_mnt_blk_rd_entry;
+        stats_blk_base[2] <= obs_mnt_blk_wb_wait;
+        stats_cycles      <= 0;
+        stats_busy_sum    <= 0;
+        stats_busy_peak   <= 0;
+        stats_rd_peak     <= 0;
+        stats_wr_peak     <= 0;
+        stats_steps       <= 0;
+        stats_batches     <= 0;
       end
     end
   end
 `endif
 
   logic unused;
-  assign unused = ^{rd_retire_i.write, wr_retire_i.write, rd_valid[NumRdEntries-1:ReadQueueDepth],
-                    wr_valid[NumWrEntries-1:WriteQueueDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
+  assign unused = ^{mdb_wr_slot_i, mdb_rd_slot_i, rd_retire_i.write, wr_retire_i.write, rd_valid[RdEntries-1:ReadDepth],
+                    wr_valid[WrEntries-1:WriteDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
 
 endmodule

@@ -10,7 +10,7 @@ package sf_sched_pkg;
   localparam int unsigned StepCountWidth = $clog2(MaintDepth + 1);
 
   // Write-backs waiting in the step table that start a write batch
-  localparam int unsigned WbTrigger = 30;
+  localparam int unsigned WbTrigger = 50;
   localparam int unsigned RdIdxWidth = $clog2(NumRdEntries);
   localparam int unsigned WrIdxWidth = $clog2(NumWrEntries);
   localparam int unsigned SideIdxWidth = RdIdxWidth;
@@ -38,6 +38,18 @@ package sf_sched_pkg;
     RANK_NORMAL = 2'd2,
     RANK_FORCED = 2'd3
   } rank_level_e;
+
+  // Entry allocated from the enqueue stage into a queue side, with its blocker
+  typedef struct packed {
+    logic                    valid;
+    logic [SideIdxWidth-1:0] idx;
+    dram_addr_t              addr;
+    logic [SlotWidth-1:0]    slot;
+    logic                    blk_valid;
+    logic [WrIdxWidth-1:0]   blk_idx;
+    logic                    blk_issued;
+    logic                    hit;
+  } alloc_t;
 
   // Column pick as registered for the issue stage and the state update
   typedef struct packed {
