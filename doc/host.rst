@@ -80,12 +80,25 @@ and records its owner (port and entry).
 
 When ``sf_raim`` writes a line into a slot, the owner's entry is marked ready
 with its response (SLVERR for UE). Ready reads whose return predecessor has
-already left are picked into a two-entry return queue. A line written in this
-cycle goes into the queue at once when its return predecessor has left and
-the pick has nothing, so an unloaded read skips the pick. Group 0 goes first
-when both groups write such a line in one cycle. The queue head asks its group
-to read the line out. Each group reads one line per cycle, round robin over
-the ports, into the landing register of the port, which frees the slot. The
+already entered it are picked into a three-entry return queue, one per cycle.
+A line written in this cycle goes into the queue at once when its return
+predecessor has entered it and the pick has nothing, so an unloaded read skips
+the pick. Group 0 goes first when both groups write such a line in one cycle.
+Each group is asked for the oldest line of its own in the queue that has no
+older entry with its ID, so lines of different IDs may pass each other and
+lines of one ID never do. An error read leaves only from the head, and while
+it is there the port asks for no line. Each group reads one line per cycle,
+round robin over the ports, into the landing register of the port, which
+frees the slot. A port lands one line per cycle, so a port that group 0
+reads out drops its request to group 1 in that cycle.
+
+We ask both groups because the read-out rate of a group (one line per cycle)
+equals the R rate of its four ports (half a line per cycle each), so at full
+load no read-out cycle can be lost. With one queue head per port, a port whose
+head waited for a busy group left the other group idle even when it had a line
+of that group behind the head. Random closed-page reads then backed up in the
+return slots and stopped short of their target (see the Scheduler
+specification, performance, for the figures). The
 line then enters the three-line output stage and leaves as two beats. A line
 that lands on an empty output stage is already offered on R in its landing
 cycle, straight from the buffer read data, and is stored in the stage as

@@ -121,6 +121,53 @@ encoding with its key on every channel in service, the parity burst equal to
 the XOR of the four data bursts, zero DIMM timing violations, no bank-state
 mismatch and an empty scoreboard.
 
+Observation points
+==================
+
+A few figures of the read path can't be rebuilt from the ports, so the RTL
+keeps observation signals for simulation only (``ifndef SYNTHESIS``), named
+``obs_*``. ``tb_top`` wires them into ``sf_obs_if`` by hierarchical name, and
+``sf_read_account`` sums them over a measured window. The scheduler bench
+reads the scheduler's own signals directly. No check depends on them, they
+only explain a throughput figure.
+
+======================================== ================================================
+Signal (module)                          Meaning, per cycle
+======================================== ================================================
+``obs_rd_pending`` (sf_sched)            read entries not yet issued
+``obs_rd_row_ready`` (sf_sched)          stage-1 row candidates of the read side with
+                                         their timing met
+``obs_rd_col_ready`` (sf_sched)          stage-1 column candidates of the read side with
+                                         their timing met
+``obs_act_*`` (sf_sched)                 exactly one class of the row slot: a read ACT
+                                         (``sent``), another row command
+                                         (``row_other``), no pending read for a closed
+                                         bank (``no_request``), no four-activate room
+                                         (``faw``), a wanted bank free of every limit
+                                         (``ready``), or a wanted bank held by one limit
+                                         alone, tRRD_S or tRRD_L (``rrd``), tRC or tRP
+                                         (``bank``), refresh or the rank state
+                                         (``refresh``), and otherwise ``mixed``
+``obs_slots_free`` (sf_host_rd_group)    free return slots of the group
+``obs_enq_*`` (sf_host_rd_group)         exactly one class of the read enqueue: sent,
+                                         scheduler not ready (``stall``), offers but no
+                                         free slot (``no_slot``), offers but every
+                                         offering port at its quota (``quota``), no
+                                         offer (``no_offer``)
+``obs_slot_wait`` (sf_host_rd_table)     reads of the port waiting for a slot, per group
+``obs_id_wait`` (sf_host_rd_table)       lines back in the return buffer that wait for an
+                                         older read with their ID, per group
+``obs_r_wait`` (sf_host_rd_table)        lines back that wait for the R channel, in the
+                                         return pick or the return queue, per group
+======================================== ================================================
+
+The ``obs_act_*`` classes judge a cycle on the bank and rank timers of the
+cycle before, which is what the stage-1 candidates of that pick were
+qualified with. A wanted bank is a closed bank with a pending read. A bank
+that is still counting tRC after an ACT whose read has not yet issued is
+wanted too, and counts as ``bank``. ``sf_host_rd_table`` registers its counts,
+so they are one cycle late.
+
 Tests
 =====
 

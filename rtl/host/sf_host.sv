@@ -104,7 +104,8 @@ module sf_host
   logic       [ NumPorts-1:0][    NumGroups-1:0][  RrbIdxWidth-1:0] ready_slot;
   logic       [ NumPorts-1:0][    NumGroups-1:0]                    ready_slverr;
   logic       [ NumPorts-1:0][    NumGroups-1:0]                    readout_req;
-  logic       [ NumPorts-1:0][  RrbIdxWidth-1:0]                    readout_slot;
+  logic       [ NumPorts-1:0][    NumGroups-1:0][  RrbIdxWidth-1:0] readout_slot;
+  logic       [NumGroups-1:0][     NumPorts-1:0][  RrbIdxWidth-1:0] grp_readout_slot;
   logic       [ NumPorts-1:0][    NumGroups-1:0]                    readout_grant;
   logic       [NumGroups-1:0][    LineWidth-1:0]                    rrb_rd_data;
   logic       [ NumPorts-1:0][    NumGroups-1:0]                    line_valid;
@@ -129,20 +130,27 @@ module sf_host
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_cross_port
     for (genvar g = 0; g < NumGroups; g++) begin : g_cross_group
-      assign grp_offer_valid[g][p] = offer_valid[p][g];
-      assign grp_offer_entry[g][p] = offer_entry[p][g];
-      assign grp_offer_addr[g][p]  = offer_addr[p][g];
-      assign grant[p][g]           = grp_grant[g][p];
-      assign grant_slot[p][g]      = grp_grant_slot[g];
-      assign ready_valid[p][g]     = grp_ready_valid[g][p];
-      assign ready_entry[p][g]     = grp_ready_entry[g];
-      assign ready_slot[p][g]      = grp_ready_slot[g];
-      assign ready_slverr[p][g]    = grp_ready_slverr[g];
-      assign grp_readout_req[g][p] = readout_req[p][g];
-      assign readout_grant[p][g]   = grp_readout_grant[g][p];
-      assign grp_line_valid[g][p]  = line_valid[p][g];
-      assign line_grant[p][g]      = grp_line_grant[g][p];
+      assign grp_offer_valid[g][p]  = offer_valid[p][g];
+      assign grp_offer_entry[g][p]  = offer_entry[p][g];
+      assign grp_offer_addr[g][p]   = offer_addr[p][g];
+      assign grant[p][g]            = grp_grant[g][p];
+      assign grant_slot[p][g]       = grp_grant_slot[g];
+      assign ready_valid[p][g]      = grp_ready_valid[g][p];
+      assign ready_entry[p][g]      = grp_ready_entry[g];
+      assign ready_slot[p][g]       = grp_ready_slot[g];
+      assign ready_slverr[p][g]     = grp_ready_slverr[g];
+      assign grp_readout_slot[g][p] = readout_slot[p][g];
+      assign readout_grant[p][g]    = grp_readout_grant[g][p];
+      assign grp_line_valid[g][p]   = line_valid[p][g];
+      assign line_grant[p][g]       = grp_line_grant[g][p];
     end
+  end
+
+  // A port may ask both groups for a line in one cycle but lands one line per cycle, so a port
+  // that group 0 reads out drops its request to group 1
+  for (genvar p = 0; p < NumPorts; p++) begin : g_readout_req
+    assign grp_readout_req[0][p] = readout_req[p][0];
+    assign grp_readout_req[1][p] = readout_req[p][1] && !grp_readout_grant[0][p];
   end
 
   // Ports
@@ -244,7 +252,7 @@ module sf_host
         .ready_slot_o   (grp_ready_slot[g]),
         .ready_slverr_o (grp_ready_slverr[g]),
         .readout_req_i  (grp_readout_req[g]),
-        .readout_slot_i (readout_slot),
+        .readout_slot_i (grp_readout_slot[g]),
         .readout_grant_o(grp_readout_grant[g]),
         .rrb_rd_data_o  (rrb_rd_data[g])
     );

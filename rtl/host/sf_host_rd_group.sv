@@ -278,6 +278,25 @@ module sf_host_rd_group
 
   // Checks
 `ifndef SYNTHESIS
+  // Observation points: what became of this cycle's read enqueue slot, and the free slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  int obs_slots_free;
+  bit obs_enq_sent;
+  bit obs_enq_stall;
+  bit obs_enq_no_slot;
+  bit obs_enq_quota;
+  bit obs_enq_no_offer;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    obs_slots_free   = int'(free_q);
+    obs_enq_sent     = req_take;
+    obs_enq_stall    = rd_req_valid_o && !rd_req_ready_i;
+    obs_enq_no_slot  = !rd_req_valid_o && (|offer_valid_i) && !slot_valid;
+    obs_enq_quota    = !rd_req_valid_o && (|offer_valid_i) && slot_valid;
+    obs_enq_no_offer = !rd_req_valid_o && !(|offer_valid_i);
+  end
+
   // Raising a floor or lowering a cap while slots are held can leave the counts outside the rule
   // until the holders drain, so the slot rules below are checked only while the settings have not
   // moved that way since the group was last empty.

@@ -47,10 +47,10 @@ module sf_host_rd_port
     input logic [NumGroups-1:0]                    ready_slverr_i,
 
     // Return buffer read-out
-    output logic [  NumGroups-1:0]                readout_req_o,
-    output logic [RrbIdxWidth-1:0]                readout_slot_o,
-    input  logic [  NumGroups-1:0]                readout_grant_i,
-    input  logic [  NumGroups-1:0][LineWidth-1:0] rrb_rd_data_i
+    output logic [NumGroups-1:0]                  readout_req_o,
+    output logic [NumGroups-1:0][RrbIdxWidth-1:0] readout_slot_o,
+    input  logic [NumGroups-1:0]                  readout_grant_i,
+    input  logic [NumGroups-1:0][  LineWidth-1:0] rrb_rd_data_i
 );
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
@@ -119,11 +119,15 @@ module sf_host_rd_port
   assign insert_resp = map_meta.shape_err ? AXI_SLVERR : (map_decerr ? AXI_DECERR : AXI_OKAY);
 
   // Read table
-  logic                   cand_valid;
-  rd_cand_t               cand;
-  logic     [IdWidth-1:0] cand_id;
-  logic                   move;
-  logic                   credit;
+  logic     [NumGroups-1:0]              cand_valid;
+  rd_cand_t [NumGroups-1:0]              cand;
+  logic     [NumGroups-1:0][IdWidth-1:0] cand_id;
+  logic                                  head_err;
+  rd_cand_t                              head;
+  logic     [  IdWidth-1:0]              head_id;
+  logic                                  move_err;
+  logic                                  move;
+  logic                                  credit;
 
   sf_host_rd_table #(
       .IdWidth(IdWidth),
@@ -151,17 +155,41 @@ module sf_host_rd_port
       .cand_valid_o  (cand_valid),
       .cand_o        (cand),
       .cand_id_o     (cand_id),
-      .move_i        (move),
+      .head_err_o    (head_err),
+      .head_o        (head),
+      .head_id_o     (head_id),
+      .move_i        (readout_grant_i),
+      .move_err_i    (move_err),
       .free_valid_i  (free_valid),
       .free_entry_i  (free_entry)
   );
 
-  // Error reads move on their own, lines wait for their group to read them out
+  // Error reads move on their own from the head, lines wait for their group to read them out.
+  // Both groups may be asked in one cycle, and sf_host keeps them from granting the same port.
+  rd_cand_t               moved;
+  logic     [IdWidth-1:0] moved_id;
+
   for (genvar g = 0; g < NumGroups; g++) begin : g_readout
-    assign readout_req_o[g] = cand_valid && !cand.err && (cand.group == (g != 0)) && credit;
+    assign readout_req_o[g]  = cand_valid[g] && !head_err && credit;
+    assign readout_slot_o[g] = cand[g].slot;
   end
-  assign readout_slot_o = cand.slot;
-  assign move           = (cand_valid && cand.err && credit) || (|readout_grant_i);
+  assign move_err = head_err && credit;
+  assign move     = move_err || (|readout_grant_i);
+
+  always_comb begin
+    moved    = head;
+    moved_id = head_id;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (readout_grant_i[g]) begin
+        moved    = cand[g];
+        moved_id = cand_id[g];
+      end
+    end
+  end
+
+  // The slot went out with the read-out request
+  logic unused_moved_slot;
+  assign unused_moved_slot = ^moved.slot;
 
   sf_host_rd_out #(
       .IdWidth(IdWidth)
@@ -169,12 +197,12 @@ module sf_host_rd_port
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .move_i       (move),
-      .move_entry_i (cand.entry),
-      .move_group_i (cand.group),
-      .move_err_i   (cand.err),
-      .move_resp_i  (cand.resp),
-      .move_len_i   (cand.len),
-      .move_id_i    (cand_id),
+      .move_entry_i (moved.entry),
+      .move_group_i (moved.group),
+      .move_err_i   (moved.err),
+      .move_resp_i  (moved.resp),
+      .move_len_i   (moved.len),
+      .move_id_i    (moved_id),
       .credit_o     (credit),
       .rrb_rd_data_i(rrb_rd_data_i),
       .rvalid_o     (rvalid_o),

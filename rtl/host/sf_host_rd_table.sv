@@ -2,8 +2,9 @@
 // Reads with one ID are chained twice, once in acceptance order for return and once over the
 // reads that need a group for dispatch. A read may move to a group offer only when its dispatch
 // predecessor is offered, and the offer is held until that predecessor holds a slot, so an older
-// read always owns its slot first. Return order works the same way through a two-entry queue of
-// reads whose lines are ready.
+// read always owns its slot first. Ready reads enter a three-entry return queue after their
+// return predecessor, and each group may read out the oldest line of the queue that has no
+// older entry with its ID, so a line of one group never waits behind a line of the other.
 `include "sf_assert.svh"
 
 module sf_host_rd_table
@@ -39,11 +40,15 @@ module sf_host_rd_table
     input logic [NumGroups-1:0][  RrbIdxWidth-1:0] ready_slot_i,
     input logic [NumGroups-1:0]                    ready_slverr_i,
 
-    // Head of the return queue
-    output logic                   cand_valid_o,
-    output rd_cand_t               cand_o,
-    output logic     [IdWidth-1:0] cand_id_o,
-    input  logic                   move_i,
+    // Return queue: a line per group that may leave, and the head, which may be an error read
+    output logic     [NumGroups-1:0]              cand_valid_o,
+    output rd_cand_t [NumGroups-1:0]              cand_o,
+    output logic     [NumGroups-1:0][IdWidth-1:0] cand_id_o,
+    output logic                                  head_err_o,
+    output rd_cand_t                              head_o,
+    output logic     [  IdWidth-1:0]              head_id_o,
+    input  logic     [NumGroups-1:0]              move_i,
+    input  logic                                  move_err_i,
 
     // Last R beat accepted
     input logic                     free_valid_i,
@@ -51,7 +56,9 @@ module sf_host_rd_table
 );
 
   localparam int unsigned IdxWidth = TableIdxWidth;
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueDepth = 3;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned QueuePosWidth = $clog2(QueueDepth);
 
   typedef struct packed {
     logic                valid;
@@ -95,9 +102,7 @@ module sf_host_rd_table
   offer_t [NumGroups-1:0] offer_d, offer_q;
 
   queue_entry_t [QueueDepth-1:0] queue_d, queue_q;
-  logic queue_head_d, queue_head_q;
-  logic queue_tail_d, queue_tail_q;
-  logic [1:0] queue_count_d, queue_count_q;
+  logic [QueueCountWidth-1:0] queue_count_d, queue_count_q;
 
   // Free entry for the next insert
   logic [   Depth-1:0] entry_free;
@@ -244,7 +249,7 @@ module sf_host_rd_table
   logic [ IdxWidth-1:0] push_idx;
 
   assign ret_req    = valid_q & ready_q & ~rsel_q & ~rwait_q;
-  assign queue_room = (queue_count_q < 2'(QueueDepth));
+  assign queue_room = (queue_count_q < QueueCountWidth'(QueueDepth));
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_direct
     assign ready_direct[g] = ready_valid_i[g] && !rwait_q[ready_entry_i[g]];
@@ -505,56 +510,154 @@ module sf_host_rd_table
     assign offer_addr_o[g]  = offer_q[g].addr;
   end
 
-  // Return queue
+  // Return queue, kept in push order. A line may leave when no older entry has its ID, and each
+  // group takes the oldest such line of its own. An error read leaves only from the head.
+  logic         [QueueDepth-1:0]                    queue_valid;
+  logic         [QueueDepth-1:0]                    queue_free;
+  logic         [ NumGroups-1:0][   QueueDepth-1:0] queue_group;
+  logic         [ NumGroups-1:0][   QueueDepth-1:0] group_first;
+  logic         [ NumGroups-1:0][QueuePosWidth-1:0] group_pos;
+  logic         [QueueDepth-1:0]                    remove;
+  queue_entry_t                                     new_entry;
+
   always_comb begin
-    queue_d       = queue_q;
-    queue_head_d  = queue_head_q;
-    queue_tail_d  = queue_tail_q;
-    queue_count_d = queue_count_q;
-    // A direct line is never an error read and always has the two beats of a line
+    for (int unsigned q = 0; q < QueueDepth; q++) begin
+      queue_valid[q] = QueueCountWidth'(q) < queue_count_q;
+      queue_free[q]  = queue_valid[q] && !queue_q[q].cand.err;
+      for (int unsigned o = 0; o < q; o++) begin
+        if (queue_q[o].id == queue_q[q].id) begin
+          queue_free[q] = 1'b0;
+        end
+      end
+    end
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      for (int unsigned q = 0; q < QueueDepth; q++) begin
+        queue_group[g][q] = queue_free[q] && (queue_q[q].cand.group == (g != 0));
+      end
+      group_first[g] = queue_group[g] & ~(queue_group[g] - 1'b1);
+      group_pos[g]   = '0;
+      for (int unsigned q = 0; q < QueueDepth; q++) begin
+        if (group_first[g][q]) begin
+          group_pos[g] = QueuePosWidth'(q);
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_cand
+    assign cand_valid_o[g] = |queue_group[g];
+    assign cand_o[g]       = queue_q[group_pos[g]].cand;
+    assign cand_id_o[g]    = queue_q[group_pos[g]].id;
+  end
+
+  assign head_err_o = queue_valid[0] && queue_q[0].cand.err;
+  assign head_o     = queue_q[0].cand;
+  assign head_id_o  = queue_q[0].id;
+
+  // A direct line is never an error read and always has the two beats of a line
+  always_comb begin
     if (direct) begin
-      queue_d[queue_tail_q].cand.entry = direct_idx;
-      queue_d[queue_tail_q].cand.group = direct_group;
-      queue_d[queue_tail_q].cand.err   = 1'b0;
-      queue_d[queue_tail_q].cand.slot  = ready_slot_i[direct_group];
-      queue_d[queue_tail_q].cand.resp  = ready_slverr_i[direct_group] ? AXI_SLVERR : AXI_OKAY;
-      queue_d[queue_tail_q].cand.len   = LenWidth'(BeatsPerLine - 1);
-      queue_d[queue_tail_q].id         = id_q[direct_idx];
-    end else if (push) begin
-      queue_d[queue_tail_q].cand.entry = ret_idx;
-      queue_d[queue_tail_q].cand.group = group_q[ret_idx];
-      queue_d[queue_tail_q].cand.err   = err_q[ret_idx];
-      queue_d[queue_tail_q].cand.slot  = slot_q[ret_idx];
-      queue_d[queue_tail_q].cand.resp  = resp_q[ret_idx];
-      queue_d[queue_tail_q].cand.len   = len_q[ret_idx];
-      queue_d[queue_tail_q].id         = id_q[ret_idx];
+      new_entry.cand.entry = direct_idx;
+      new_entry.cand.group = direct_group;
+      new_entry.cand.err   = 1'b0;
+      new_entry.cand.slot  = ready_slot_i[direct_group];
+      new_entry.cand.resp  = ready_slverr_i[direct_group] ? AXI_SLVERR : AXI_OKAY;
+      new_entry.cand.len   = LenWidth'(BeatsPerLine - 1);
+      new_entry.id         = id_q[direct_idx];
+    end else begin
+      new_entry.cand.entry = ret_idx;
+      new_entry.cand.group = group_q[ret_idx];
+      new_entry.cand.err   = err_q[ret_idx];
+      new_entry.cand.slot  = slot_q[ret_idx];
+      new_entry.cand.resp  = resp_q[ret_idx];
+      new_entry.cand.len   = len_q[ret_idx];
+      new_entry.id         = id_q[ret_idx];
+    end
+  end
+
+  // At most one entry leaves per cycle, and the ones above it move down
+  always_comb begin
+    remove = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (move_i[g]) begin
+        remove = group_first[g];
+      end
+    end
+    if (move_err_i) begin
+      remove = QueueDepth'(1'b1);
+    end
+  end
+
+  logic                       removed;
+  logic [QueueCountWidth-1:0] push_pos;
+
+  assign removed  = |remove;
+  assign push_pos = queue_count_q - QueueCountWidth'(removed);
+
+  always_comb begin
+    queue_d = queue_q;
+    for (int unsigned q = 0; q + 1 < QueueDepth; q++) begin
+      logic shift;
+      shift = 1'b0;
+      for (int unsigned o = 0; o <= q; o++) begin
+        shift |= remove[o];
+      end
+      if (shift) begin
+        queue_d[q] = queue_q[q+1];
+      end
     end
     if (push) begin
-      queue_tail_d = !queue_tail_q;
+      queue_d[push_pos[QueuePosWidth-1:0]] = new_entry;
     end
-    if (move_i) begin
-      queue_head_d = !queue_head_q;
-    end
-    queue_count_d = queue_count_q + 2'(push) - 2'(move_i);
+    queue_count_d = queue_count_q + QueueCountWidth'(push) - QueueCountWidth'(removed);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_q       <= '0;
-      queue_head_q  <= 1'b0;
-      queue_tail_q  <= 1'b0;
       queue_count_q <= '0;
     end else begin
       queue_q       <= queue_d;
-      queue_head_q  <= queue_head_d;
-      queue_tail_q  <= queue_tail_d;
       queue_count_q <= queue_count_d;
     end
   end
 
-  assign cand_valid_o = (queue_count_q != '0);
-  assign cand_o       = queue_q[queue_head_q].cand;
-  assign cand_id_o    = queue_q[queue_head_q].id;
+`ifndef SYNTHESIS
+  // Observation points per group, one cycle late: reads waiting here for a return slot, and
+  // slots held by lines that are back in the return buffer, either behind an older read with
+  // their ID or waiting for the R channel (return pick and return queue)
+  /* verilator lint_off UNUSEDSIGNAL */
+  int obs_slot_wait[NumGroups];
+  int obs_id_wait[NumGroups];
+  int obs_r_wait[NumGroups];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk_i) begin
+    int slot_wait[NumGroups];
+    int id_wait[NumGroups];
+    int r_wait[NumGroups];
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      slot_wait[g] = 0;
+      id_wait[g]   = 0;
+      r_wait[g]    = 0;
+    end
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (valid_q[i] && !err_q[i]) begin
+        slot_wait[group_q[i]] += int'(!granted_q[i]);
+        id_wait[group_q[i]] += int'(ready_q[i] && rwait_q[i]);
+        r_wait[group_q[i]] += int'(ready_q[i] && !rwait_q[i] && !rsel_q[i]);
+      end
+    end
+    for (int unsigned q = 0; q < QueueDepth; q++) begin
+      if (queue_valid[q] && !queue_q[q].cand.err) begin
+        r_wait[queue_q[q].cand.group] += 1;
+      end
+    end
+    obs_slot_wait <= slot_wait;
+    obs_id_wait   <= id_wait;
+    obs_r_wait    <= r_wait;
+  end
+`endif
 
   // Checks
   `SF_ASSERT_NEVER(InsertWithoutEntry, insert_valid_i && !cand_entry_valid, clk_i, rst_ni)
@@ -568,8 +671,10 @@ module sf_host_rd_table
              clk_i, rst_ni)
   `SF_ASSERT(DispatchTailUnique, $onehot0(dtail_hit), clk_i, rst_ni)
   `SF_ASSERT(ReturnTailUnique, $onehot0(rtail_hit), clk_i, rst_ni)
-  `SF_ASSERT_NEVER(MoveEmpty, move_i && (queue_count_q == '0), clk_i, rst_ni)
-  `SF_ASSERT(QueueCountInRange, queue_count_q <= 2'(QueueDepth), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(MoveWithoutCandidate, |(move_i & ~cand_valid_o), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(MoveErrWithoutHead, move_err_i && !head_err_o, clk_i, rst_ni)
+  `SF_ASSERT(OneMovePerCycle, $onehot0({move_i, move_err_i}), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(PushOnFull, push && !queue_room, clk_i, rst_ni)
   `SF_ASSERT_NEVER(ReturnBeforeReady, push && !direct && !ready_q[ret_idx], clk_i, rst_ni)
   `SF_ASSERT_NEVER(DirectErrorRead, direct && err_q[direct_idx], clk_i, rst_ni)
   `SF_ASSERT_NEVER(DirectWrongSlot, direct && (slot_q[direct_idx] != ready_slot_i[direct_group]),

@@ -789,6 +789,111 @@ module sf_sched
       end
     end
   end
+
+  // Observation points of the read side, summed by the testbenches over their measured windows.
+  // Each cycle falls in exactly one obs_act_* class, judged on the bank and rank state that the
+  // stage-1 candidates of this cycle's pick were qualified with. A bank is wanted when a pending
+  // read waits for it while it is closed, and a wanted bank whose one remaining block is a single
+  // spacing puts the slot on that spacing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  int obs_rd_pending;
+  int obs_rd_row_ready;
+  int obs_rd_col_ready;
+  bit obs_act_sent;
+  bit obs_act_row_other;
+  bit obs_act_no_request;
+  bit obs_act_faw;
+  bit obs_act_ready;
+  bit obs_act_rrd;
+  bit obs_act_bank;
+  bit obs_act_refresh;
+  bit obs_act_mixed;
+
+  bit obs_wanted_q;
+  bit obs_faw_q;
+  bit obs_ready_q;
+  bit obs_rrd_q;
+  bit obs_bank_q;
+  bit obs_refresh_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk_i) begin
+    bit [NumFlatBanks-1:0] wanted;
+    bit ready;
+    bit rrd;
+    bit bank;
+    bit refresh;
+    bit faw;
+    wanted = '0;
+    for (int unsigned e = 0; e < NumRdEntries; e++) begin
+      if (u_sides.rd_pend[e] && !bank_open[flat_bank(rd_addr[e])])
+        wanted[flat_bank(rd_addr[e])] = 1'b1;
+    end
+    ready   = 1'b0;
+    rrd     = 1'b0;
+    bank    = 1'b0;
+    refresh = 1'b0;
+    faw     = wanted != '0;
+    for (int unsigned b = 0; b < NumFlatBanks; b++) begin
+      int unsigned r;
+      int unsigned rg;
+      int unsigned g;
+      logic [BankWidth-1:0] k;
+      bit refresh_blk;
+      bit bank_blk;
+      bit rrd_blk;
+      if (!wanted[b]) continue;
+      r = b >> (BgWidth + BankWidth);
+      rg = b >> BankWidth;
+      g = rg % MaxBankGroups;
+      k = BankWidth'(b % MaxBanks);
+      refresh_blk = !rank_active[r] || u_bank.any_rank_q[r] > cnt_t'(1) || blk_act_rank[r]
+                 || blk_act_sb[r][k] || act_block[r][g][k];
+      bank_blk = u_bank.ap_pending_q[b] || u_bank.act_cnt_q[b] > cnt_t'(1);
+      rrd_blk = u_bank.act_bg_q[rg] > cnt_t'(1) || u_bank.act_rank_q[r] > cnt_t'(1);
+      if (faw_room[r] != '0) faw = 1'b0;
+      if (faw_room[r] == '0) continue;
+      ready |= !refresh_blk && !bank_blk && !rrd_blk;
+      rrd |= !refresh_blk && !bank_blk && rrd_blk;
+      bank |= !refresh_blk && bank_blk && !rrd_blk;
+      refresh |= refresh_blk && !bank_blk && !rrd_blk;
+    end
+    if (!rst_ni) begin
+      obs_wanted_q  <= 1'b0;
+      obs_faw_q     <= 1'b0;
+      obs_ready_q   <= 1'b0;
+      obs_rrd_q     <= 1'b0;
+      obs_bank_q    <= 1'b0;
+      obs_refresh_q <= 1'b0;
+    end else begin
+      obs_wanted_q  <= wanted != '0;
+      obs_faw_q     <= faw;
+      obs_ready_q   <= ready;
+      obs_rrd_q     <= rrd;
+      obs_bank_q    <= bank;
+      obs_refresh_q <= refresh;
+    end
+  end
+
+  always_comb begin
+    bit other;
+    obs_rd_pending = int'(rd_pend_count);
+    obs_rd_row_ready = $countones(rd_row_ready);
+    obs_rd_col_ready = $countones(rd_col_ready);
+    obs_act_sent = row_next.valid && row_next.cmd.op == ROW_ACT && !row_next.from_write;
+    other = !obs_act_sent && row_next.valid;
+    obs_act_row_other = other;
+    obs_act_no_request = !obs_act_sent && !other && !obs_wanted_q;
+    obs_act_faw = !obs_act_sent && !other && obs_wanted_q && obs_faw_q;
+    obs_act_ready = !obs_act_sent && !other && obs_wanted_q && !obs_faw_q && obs_ready_q;
+    obs_act_rrd        = !obs_act_sent && !other && obs_wanted_q && !obs_faw_q && !obs_ready_q && obs_rrd_q;
+    obs_act_bank       = !obs_act_sent && !other && obs_wanted_q && !obs_faw_q && !obs_ready_q && !obs_rrd_q
+                      && obs_bank_q;
+    obs_act_refresh    = !obs_act_sent && !other && obs_wanted_q && !obs_faw_q && !obs_ready_q && !obs_rrd_q
+                      && !obs_bank_q && obs_refresh_q;
+    obs_act_mixed      = !obs_act_sent && !other && obs_wanted_q && !obs_faw_q && !obs_ready_q && !obs_rrd_q
+                      && !obs_bank_q && !obs_refresh_q;
+  end
 `endif
 
   logic unused;

@@ -5,6 +5,7 @@ class sf_tb_env;
   virtual sf_apb_if apb_vif;
   virtual sf_axi_if axi_vif[4];
   virtual sf_phy_if phy_vif[5];
+  virtual sf_obs_if obs_vif;
 
   int unsigned   seed;
   string         tables;
@@ -21,6 +22,7 @@ class sf_tb_env;
   sf_apb_driver  apb;
   sf_firmware    fw;
   sf_bus_account bus;
+  sf_read_account rd_acct;
 
   bit            enabled;
   bit            in_service[5];
@@ -56,6 +58,7 @@ class sf_tb_env;
     for (int c = 0; c < 5; c++) phy[c] = new(c, phy_vif[c], dcfg, tm);
     bank_check = new();
     bus = new(this);
+    rd_acct = new(this, obs_vif);
     for (int p = 0; p < 4; p++) begin
       agent[p] = new(p, axi_vif[p], sys, sb);
       agent[p].account = bus;
@@ -88,6 +91,7 @@ class sf_tb_env;
       monitor();
     join_none
     bus.run();
+    rd_acct.run();
   endtask
 
   task wait_cycles(int cycles);

@@ -68,3 +68,30 @@ interface sf_axi_if (
   logic [1:0]    rresp;
   logic          rlast;
 endinterface
+
+// Observation points of the read path inside the block, per group (and per port for the tables)
+interface sf_obs_if (
+  input logic clk
+);
+  int rd_pending[2];
+  int rd_row_ready[2];
+  int rd_col_ready[2];
+  bit act_sent[2];
+  bit act_row_other[2];
+  bit act_no_request[2];
+  bit act_faw[2];
+  bit act_ready[2];
+  bit act_rrd[2];
+  bit act_bank[2];
+  bit act_refresh[2];
+  bit act_mixed[2];
+  int slots_free[2];
+  bit enq_sent[2];
+  bit enq_stall[2];
+  bit enq_no_slot[2];
+  bit enq_quota[2];
+  bit enq_no_offer[2];
+  int slot_wait[4][2];
+  int id_wait[4][2];
+  int r_wait[4][2];
+endinterface

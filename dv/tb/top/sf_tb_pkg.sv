@@ -13,6 +13,7 @@ package sf_tb_pkg;
   `include "sf_refresh_watch.svh"
   `include "sf_scoreboard.svh"
   `include "sf_bus_account.svh"
+  `include "sf_read_account.svh"
   `include "sf_axi_agent.svh"
   `include "sf_apb_driver.svh"
   `include "sf_firmware.svh"

@@ -856,7 +856,8 @@ class test_seq_throughput extends sf_param_test_base;
   endtask
 endclass
 
-// Closed-page random lines; the population comes from the seed: 1, 2 or 4 ranks
+// Closed-page random lines; the population comes from the seed: 1, 2 or 4 ranks. The window
+// covers eight refresh intervals, so where the refreshes fall moves the figure little.
 class test_random_closed_page extends sf_param_test_base;
   int ranks;
 
@@ -876,11 +877,13 @@ class test_random_closed_page extends sf_param_test_base;
   endfunction
 
   task body();
-    real util[2];
-    real act_bound;
-    real bound;
-    real mean;
-    int  faw;
+    real   util[2];
+    real   act_bound;
+    real   bound;
+    real   mean;
+    int    faw;
+    int    span;
+    string what;
 
     env.fw.boot();
     set_backpressure(100, 0);
@@ -889,7 +892,13 @@ class test_random_closed_page extends sf_param_test_base;
     write_pct = 0;
     feed_pool(256);
     env.wait_cycles(600);
-    measure(2000, util, $sformatf("random closed-page lines, %0d rank(s)", ranks));
+    span = 8 * int'(env.tm.to_regs().refi);
+    what = $sformatf("random closed-page lines, %0d rank(s)", ranks);
+    env.rd_acct.clear();
+    env.rd_acct.enabled = 1;
+    measure(span, util, what);
+    env.rd_acct.enabled = 0;
+    env.rd_acct.report(what, ranks, 1 << int'(env.dcfg.pop().bg_log2), 1 << int'(env.dcfg.pop().bank_log2));
     stop_feeders();
     env.drain();
 
@@ -898,8 +907,9 @@ class test_random_closed_page extends sf_param_test_base;
     act_bound = 4.0 * real'(ranks) / real'(faw);
     bound     = (act_bound < 1.0) ? act_bound : 1.0;
     mean      = (util[0] + util[1]) / 2.0;
-    $display("random closed-page lines, %0d rank(s): %0.3f and %0.3f lines per cycle per group; activate bound %0.2f, line bound 1.00, target 85%% of %0.2f = %0.3f; reached %s of the bound",
-             ranks, util[0], util[1], act_bound, bound, 0.85 * bound, percent(mean / bound));
+    $display("random closed-page lines, %0d rank(s), %0d cycles (8 x REFI): %0.3f and %0.3f lines per cycle per group; activate bound %0.2f, line bound 1.00, target 85%% of %0.2f = %0.3f; reached %s of the bound (groups %s and %s)",
+             ranks, span, util[0], util[1], act_bound, bound, 0.85 * bound, percent(mean / bound),
+             percent(util[0] / bound), percent(util[1] / bound));
     if (mean < 0.85 * bound)
       sf_tb_report::error($sformatf("random closed-page lines at %s of the bound with %0d rank(s)",
                                     percent(mean / bound), ranks));

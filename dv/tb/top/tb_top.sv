@@ -14,6 +14,7 @@ module tb_top;
   sf_apb_if apb_if (.clk(clk));
   sf_axi_if axi_if[NumPorts] (.clk(clk));
   sf_phy_if phy_if[NumChannels] (.clk(clk));
+  sf_obs_if obs_if (.clk(clk));
 
   initial sys_if.cycle = 0;
   always @(posedge clk) sys_if.cycle <= sys_if.cycle + 1;
@@ -118,6 +119,33 @@ module tb_top;
     assign phy_alert[c] = phy_if[c].alert;
   end
 
+  // Read-path observation points
+  for (genvar g = 0; g < NumGroups; g++) begin : g_obs
+    assign obs_if.rd_pending[g]     = dut.g_group[g].u_sched.obs_rd_pending;
+    assign obs_if.rd_row_ready[g]   = dut.g_group[g].u_sched.obs_rd_row_ready;
+    assign obs_if.rd_col_ready[g]   = dut.g_group[g].u_sched.obs_rd_col_ready;
+    assign obs_if.act_sent[g]       = dut.g_group[g].u_sched.obs_act_sent;
+    assign obs_if.act_row_other[g]  = dut.g_group[g].u_sched.obs_act_row_other;
+    assign obs_if.act_no_request[g] = dut.g_group[g].u_sched.obs_act_no_request;
+    assign obs_if.act_faw[g]        = dut.g_group[g].u_sched.obs_act_faw;
+    assign obs_if.act_ready[g]      = dut.g_group[g].u_sched.obs_act_ready;
+    assign obs_if.act_rrd[g]        = dut.g_group[g].u_sched.obs_act_rrd;
+    assign obs_if.act_bank[g]       = dut.g_group[g].u_sched.obs_act_bank;
+    assign obs_if.act_refresh[g]    = dut.g_group[g].u_sched.obs_act_refresh;
+    assign obs_if.act_mixed[g]      = dut.g_group[g].u_sched.obs_act_mixed;
+    assign obs_if.slots_free[g]     = dut.u_host.g_group[g].u_rd_group.obs_slots_free;
+    assign obs_if.enq_sent[g]       = dut.u_host.g_group[g].u_rd_group.obs_enq_sent;
+    assign obs_if.enq_stall[g]      = dut.u_host.g_group[g].u_rd_group.obs_enq_stall;
+    assign obs_if.enq_no_slot[g]    = dut.u_host.g_group[g].u_rd_group.obs_enq_no_slot;
+    assign obs_if.enq_quota[g]      = dut.u_host.g_group[g].u_rd_group.obs_enq_quota;
+    assign obs_if.enq_no_offer[g]   = dut.u_host.g_group[g].u_rd_group.obs_enq_no_offer;
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      assign obs_if.slot_wait[p][g] = dut.u_host.g_port[p].u_rd_port.u_table.obs_slot_wait[g];
+      assign obs_if.id_wait[p][g]   = dut.u_host.g_port[p].u_rd_port.u_table.obs_id_wait[g];
+      assign obs_if.r_wait[p][g]    = dut.u_host.g_port[p].u_rd_port.u_table.obs_r_wait[g];
+    end
+  end
+
   sf_top #(
     .IdWidth(IdWidth)
   ) dut (
@@ -205,6 +233,7 @@ module tb_top;
     env.phy_vif[2] = phy_if[2];
     env.phy_vif[3] = phy_if[3];
     env.phy_vif[4] = phy_if[4];
+    env.obs_vif    = obs_if;
 
     test = sf_test_create(name);
     if (test == null) begin

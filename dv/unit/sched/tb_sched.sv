@@ -278,6 +278,74 @@ module tb_sched;
     return longint'(addr);
   endfunction
 
+  // Read-side account over the measured window, from the scheduler's observation points
+  localparam int ActKinds = 9;
+  bit     account_on;
+  longint acct_cycles;
+  longint acct_pending_sum;
+  int     acct_pending_min;
+  longint acct_row_ready_sum;
+  longint acct_col_ready_sum;
+  longint acct_act[ActKinds];
+  int     acct_bank_reads[MaxRanks][MaxBankGroups][MaxBanks];
+
+  task automatic account_clear();
+    acct_cycles        = 0;
+    acct_pending_sum   = 0;
+    acct_pending_min   = 1 << 20;
+    acct_row_ready_sum = 0;
+    acct_col_ready_sum = 0;
+    foreach (acct_act[k]) acct_act[k] = 0;
+    foreach (acct_bank_reads[r, g, k]) acct_bank_reads[r][g][k] = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (account_on && rst_n) begin
+      bit kinds[ActKinds];
+      acct_cycles++;
+      acct_pending_sum += u_sched.obs_rd_pending;
+      if (u_sched.obs_rd_pending < acct_pending_min) acct_pending_min = u_sched.obs_rd_pending;
+      acct_row_ready_sum += u_sched.obs_rd_row_ready;
+      acct_col_ready_sum += u_sched.obs_rd_col_ready;
+      kinds = '{u_sched.obs_act_sent, u_sched.obs_act_row_other, u_sched.obs_act_no_request, u_sched.obs_act_faw,
+                u_sched.obs_act_ready, u_sched.obs_act_rrd, u_sched.obs_act_bank, u_sched.obs_act_refresh,
+                u_sched.obs_act_mixed};
+      foreach (kinds[k]) acct_act[k] += longint'(kinds[k]);
+      if (rd_req_valid && rd_req_ready) acct_bank_reads[rd_req.addr.rank][rd_req.addr.bg][rd_req.addr.bank]++;
+    end
+  end
+
+  task automatic account_report();
+    string names[ActKinds] = '{"ACT", "other row command", "no closed bank wanted", "tFAW", "a bank ready", "tRRD",
+                               "bank busy (tRC)", "refresh", "several limits"};
+    string line;
+    int    most;
+    int    least;
+    int    total;
+    real   avg;
+    line = "";
+    foreach (acct_act[k])
+      line = {line, $sformatf("%s%s %0.1f%%", (k == 0) ? "" : ", ", names[k],
+                              100.0 * real'(acct_act[k]) / real'(acct_cycles))};
+    $display("RESULT row slots over %0d cycles: %s", acct_cycles, line);
+    $display("RESULT read queue: %0.1f pending on average, %0d at least; %0.2f row and %0.2f column candidates with their timing met per cycle",
+             real'(acct_pending_sum) / real'(acct_cycles), acct_pending_min,
+             real'(acct_row_ready_sum) / real'(acct_cycles), real'(acct_col_ready_sum) / real'(acct_cycles));
+    most  = 0;
+    least = 1 << 30;
+    total = 0;
+    for (int r = 0; r < num_ranks; r++)
+      for (int g = 0; g < num_bgs; g++)
+        for (int k = 0; k < num_banks; k++) begin
+          total += acct_bank_reads[r][g][k];
+          if (acct_bank_reads[r][g][k] > most) most = acct_bank_reads[r][g][k];
+          if (acct_bank_reads[r][g][k] < least) least = acct_bank_reads[r][g][k];
+        end
+    avg = real'(total) / real'(num_ranks * num_bgs * num_banks);
+    $display("RESULT bank spread of the accepted reads: quietest bank %0.2f and busiest %0.2f of the mean over %0d banks",
+             real'(least) / avg, real'(most) / avg, num_ranks * num_bgs * num_banks);
+  endtask
+
   // ---------------------------------------------------------------------------
   // DDR5 timing checker, from the timing table of the specification
   // ---------------------------------------------------------------------------
@@ -1457,6 +1525,7 @@ module tb_sched;
     void'($urandom(seed_value));
 
     cyc = 0;
+    account_on = 1'b0;
     errors = 0;
     violations = 0;
     next_uid = 0;
@@ -1664,10 +1733,13 @@ module tb_sched;
         window_start = cyc;
         col_count = 0;
         act_count = 0;
+        account_clear();
+        account_on = mode == "closed";
       end
       drive_inputs();
     end
 
+    account_on = 1'b0;
     util     = real'(col_count) / real'(cyc - window_start);
     act_rate = real'(act_count) / real'(cyc - window_start);
 
@@ -1714,6 +1786,7 @@ module tb_sched;
     end
     if (mode == "closed") begin
       $display("RESULT act_rate=%0.3f bound=%0.3f ratio=%0.3f", act_rate, bound, act_rate / bound);
+      account_report();
     end
     if (aged) begin
       $display("RESULT read_phases=%0d short_with_over_age_reads=%0d", aged_phases, aged_short_phases);
