@@ -37,16 +37,6 @@ Not working as specified
        missing requests, with write batches of 25.5 bursts on average and
        5.65 turnaround pairs per 1,000 cycles. Three attempts made (write-back batching, the
        read-phase length under a full write stream, the step table).
-   * - Random closed-page lines, one rank
-     - test_random_closed_page seed 1 reaches 84.8% of the activate bound
-       against 85% (86.1% and 83.6% per group), and seeds 2 and 3 (two and
-       four ranks) pass. The seed draws reads only. Its cycle account gives
-       86.0% and 83.5% read bursts and 13.9% and 16.4% of the cycles with
-       requests waiting on timing, and no cycle of turnaround, refresh or
-       missing requests, so the loss is bank and activate timing on the read
-       side of the pick. No small fix was found there. Two attempts made
-       (write-back batching, then the stage-2 hazard state).
-
    * - Scheduler bench, closed-page runs
      - closed_1rank, closed_2rank and closed_4rank give 95.7%, 96.8% and
        96.0% of the activate bound, against 96.1%, 97.5% and 96.5% before
@@ -187,8 +177,6 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - test_rebuild_share_mix
      - SHARE 64 walks 0.183 and 0.186 against 0.250 with the bus 73% busy
        (see above).
-   * - test_random_closed_page seed 1
-     - 84.8% of the activate bound against 85% (see above).
 
 Specification questions
 =======================

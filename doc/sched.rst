@@ -547,9 +547,9 @@ Run                 Measure                                          Result
 ``seq_write``       data-bus utilization, sequential writes, open    0.962
 ``seq_mix``         data-bus utilization, one reading and one        0.759
                     writing port with the return-slot model
-``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.961
-``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.975
-``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.966
+``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.957
+``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.968
+``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.960
 ``aged_25``         read phases, of them shorter than four minimum   322, 0
                     batches with over-age reads waiting
 ``onebg_26``        ACT pairs at RRD_L, RD pairs at CCD_L, refresh   266, 1,670,
@@ -579,6 +579,64 @@ than the age cap. It reached up to 8,029 cycles against age caps of 154 to
 1,001. In the runs with the thresholds set, the peak RAA count never passed
 ``raa_mmt`` and the peak row count never passed ``hot_threshold``, and most
 runs reached them.
+
+Random closed-page lines
+------------------------
+
+The closed-page runs measure over the last 15,000 of their 20,000 cycles,
+about ten refresh intervals, and print a read-side account from the
+scheduler's observation points (listed in the top-level verification
+document). ``test_random_closed_page`` prints the same account at the top
+level over eight refresh intervals (12,480 cycles at DDR5-6400), and its
+figure there was eleven points below the bench's. The table compares
+``closed_1rank`` with seed 1 of the test (one rank, groups 0 and 1) before
+and after the return-queue change described in the host specification, all
+measured with ``make test``.
+
+======================================== ============ ============ ============
+Per cycle, per group                     bench        top before   top after
+======================================== ============ ============ ============
+lines (ACTs) per cycle                   0.957        0.842, 0.811 0.890, 0.863
+pending reads, mean                      103.2        29.4, 25.9   41.6, 37.8
+pending reads, least                     45           1, 2         6, 1
+row candidates with their timing met     12.20        3.93, 3.45   5.29, 4.80
+slots held by lines waiting for R        none         69.6, 71.7   57.4, 60.7
+slots held by lines behind their ID      none         6.3, 7.6     5.0, 6.0
+row slots with a ready bank and no ACT   0.7%         9.6%, 12.1%  5.9%, 7.9%
+row slots lost to tRRD                   1.3%         1.6%, 1.8%   2.3%, 1.6%
+row slots lost to tRC                    0.4%         1.9%, 2.7%   1.2%, 1.9%
+row slots lost to tFAW or refresh        0.0%         0.0%         0.0%
+======================================== ============ ============ ============
+
+A bench read frees its return slot when it retires, so the bench keeps about
+100 reads pending. At the top level a read holds its slot until R has sent
+its line, and the four ports' R channels together move two lines per cycle,
+exactly what the two groups can read out of their return buffers. Each port
+used to offer only the head of its return queue, so a head that waited for a
+busy group left the other group's read-out idle. The R channels then fell
+behind, about 70 of each group's 128 slots held lines waiting for R, and
+fewer than 30 reads were left to the pick. With that few, one row slot in ten
+went without an ACT although a closed bank with a pending read looked free
+of every limit, against 0.7% in the bench. That class also holds banks whose
+ACT was picked in the two cycles before, which the bank state does not show
+yet, and the account does not split it further. tFAW, refresh and the bank spread after the map (quietest bank
+0.75, busiest 1.33 of the mean) cost almost nothing, and slots held by lines
+waiting behind an older read of their ID stayed near 7.
+
+Each port now offers a line to each group from a three-entry queue. Every
+seed passes, the lowest at 86.8% (seed 4, one rank):
+
+=============== ======= ===================== =====================
+Seeds           Ranks   Before (mean, %)      After (mean, %)
+=============== ======= ===================== =====================
+1, 4, 7         1       82.7, 83.1, 83.4      87.7, 86.8, 86.9
+2, 5, 8         2       84.9, 85.1, 85.6      88.8, 89.5, 89.4
+3, 6, 9         4       85.4, 85.1, 84.7      91.0, 89.9, 87.0
+=============== ======= ===================== =====================
+
+The R channels remain the limit at the top level, with 38 to 67 slots per
+group still held by lines waiting for R and 30 to 62 reads pending, which is
+why the top level stays several points below the bench.
 
 Not built yet
 =============

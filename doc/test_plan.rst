@@ -309,9 +309,15 @@ test_seq_throughput          sequential single-ID streams on all ports: writes a
                              ``HOST_FLOOR`` and ``HOST_CAP`` are programmed to their reset values and
                              read back. At least 85% data-bus utilization in each group for each of
                              the three.
-test_random_closed_page      random closed-page reads for 1, 2 and 4 ranks (by seed). At least 85%
-                             of the lesser of the activate bound and one line per group per cycle,
-                             both printed.
+test_random_closed_page      random closed-page reads with random IDs on every port for 1, 2 and 4
+                             ranks (seeds 1, 4 and 7, 2, 5 and 8, 3, 6 and 9), measured over eight
+                             refresh intervals (12,480 cycles at DDR5-6400) so that where the
+                             refreshes fall moves the figure little. At least 85% of the lesser of
+                             the activate bound and one line per group per cycle on every seed,
+                             both bounds printed, with the read-side account of the observation
+                             points (pending reads, ready candidates, row slots by what held them,
+                             return slots by what they wait for, enqueue, bank spread). A seed runs
+                             in about 30 seconds.
 test_dr3_write_stream        four-port sequential writes. At least 85% utilization.
 test_full_rate               every port reading and writing at full rate. Lines per cycle on the
                              data buses against the peak of two (204.8 GB/s), at least 85% of it.

@@ -163,10 +163,11 @@ Signal (module)                          Meaning, per cycle
 
 The ``obs_act_*`` classes judge a cycle on the bank and rank timers of the
 cycle before, which is what the stage-1 candidates of that pick were
-qualified with. A wanted bank is a closed bank with a pending read. A bank
-that is still counting tRC after an ACT whose read has not yet issued is
-wanted too, and counts as ``bank``. ``sf_host_rd_table`` registers its counts,
-so they are one cycle late.
+qualified with. A wanted bank is a closed bank with a pending read. The bank
+state takes two cycles to show a pick, so a bank whose ACT was picked in the
+two cycles before still looks closed and free, and a cycle without an ACT
+whose only free wanted banks are such banks counts as ``ready``. The
+``sf_host_rd_table`` counts are registered, so they are one cycle late.
 
 Tests
 =====

@@ -72,8 +72,8 @@ at 400 MHz on ASAP7 for DDR5-6400.
   command lists.
 
 The Known issues document lists what misses its target or is not yet
-measured, among them the rebuild share at 50%, random closed-page lines with
-one rank and the layout of the larger units.
+measured, among them the rebuild share at 50% and the layout of the larger
+units.
 
 ## Measured results
 
@@ -87,11 +87,11 @@ parameter set.
 |---|---|---|---|
 | Sequential single-ID read stream, data-bus use per group | at least 85% | 94.2% and 94.2% | `make test` (test_dr2_same_id) |
 | Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.5%, 100.0% and 89.6% | `make test` (test_seq_throughput) |
-| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle | at least 85% | 84.8%, 88.7% and 88.7%, one rank missed | `make test` (test_random_closed_page) |
+| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.8% to 87.7%, 88.8% to 89.5% and 87.0% to 91.0% over three seeds each | `make test` (test_random_closed_page) |
 | Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 95.7%, 96.8% and 96.0% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
 | The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.820, with the walk at 0.2530 and 0.2525 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
-| Degraded throughput against healthy, saturated reads | within 2% | 104.0% (garbage channel killed), 104.0% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| Degraded throughput against healthy, saturated reads | within 2% | 103.1% (garbage channel killed), 102.7% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
 | Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.942% of 100,000 through the ports (seed 91, 58 misses listed); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
@@ -121,7 +121,7 @@ No synthesized sf_top, full or reduced, has run a top-level test at gate level.
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 16, rebuild 1, regs 16 and sched 27 runs); 135 of 138 top-level runs pass, and the three that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_random_closed_page seed 1) |
+| `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 16, rebuild 1, regs 16 and sched 27 runs); 135 of 138 top-level runs passed in the last full run, and the three that failed are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_random_closed_page seed 1); since then test_random_closed_page has six more seeds and all nine pass, and the full suite has not been run again |
 | `make mutants` | the whole table of 43 rows: 39 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers; rows 45 to 57 bring back the faults of rows that had left the table |
 | coverage (in `make ci`) | 99.0% of lines, 98.0% of branches and 112 of 112 cover points over every bench and the top-level suite |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
