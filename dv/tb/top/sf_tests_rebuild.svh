@@ -547,14 +547,14 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
 
   function void obs_sample(output longint counts[2][8]);
     for (int g = 0; g < 2; g++) begin
-      counts[g][0] = env.obs_vif.walk_cycles[g];
-      counts[g][1] = env.obs_vif.walk_steps[g];
-      counts[g][2] = env.obs_vif.blk_tokens[g];
-      counts[g][3] = env.obs_vif.blk_window[g];
-      counts[g][4] = env.obs_vif.blk_sched[g];
-      counts[g][5] = env.obs_vif.mnt_blk_table[g];
-      counts[g][6] = env.obs_vif.mnt_blk_rd_entry[g];
-      counts[g][7] = env.obs_vif.mnt_blk_wb_wait[g];
+      counts[g][0] = env.walk_obs_vif.walk_cycles[g];
+      counts[g][1] = env.walk_obs_vif.walk_steps[g];
+      counts[g][2] = env.walk_obs_vif.blk_tokens[g];
+      counts[g][3] = env.walk_obs_vif.blk_window[g];
+      counts[g][4] = env.walk_obs_vif.blk_sched[g];
+      counts[g][5] = env.walk_obs_vif.mnt_blk_table[g];
+      counts[g][6] = env.walk_obs_vif.mnt_blk_rd_entry[g];
+      counts[g][7] = env.walk_obs_vif.mnt_blk_wb_wait[g];
     end
   endfunction
 
@@ -576,10 +576,6 @@ virtual class sf_rebuild_test_base extends sf_alert_test_base;
   // scheduler's own counts of the maintenance resources that were short
   function void blocked_report(string what);
     longint delta[8];
-    if (!env.obs_vif.available) begin
-      $display("%s: blocked-cause account not available", what);
-      return;
-    end
     for (int g = 0; g < 2; g++) begin
       for (int i = 0; i < 8; i++) delta[i] = obs_close[g][i] - obs_open[g][i];
       $display("%s, group %0d walk over %0d cycles: running %s, steps taken %s, no step for tokens short %s, walk window full %s, maintenance port refusing %s; scheduler cycles with the step table full %s, no maintenance read entry free %s, write-backs waiting with no maintenance write entry free %s",
