@@ -10,21 +10,35 @@ cores="${NUM_CORES:-$(nproc)}"
 mkdir -p "$out"
 out="$(cd "$out" && pwd)"
 
-# Layout sizes, the one place that sets them. A unit without parameters runs at full size. The
-# larger units are laid out with their queue, buffer and replay depths reduced, and sf_ecc by
-# the decoder of one channel, because its size is in the data path and not in a depth.
+# Layout pieces and their sizes, the one place that sets them. A unit without parameters runs at
+# full size, and the larger units run at reduced depths. Where the size is in the data path and
+# not in a depth, the unit is laid out by its own submodules, and a piece may name its top module
+# when that differs from the piece.
 declare -A sizes=(
   [sf_csr]=""
   [sf_rebuild]=""
   [sf_refresh]=""
   [sf_ecc_dec]="Channel 0"
+  [sf_ecc_encoders]="NumDecoders 0"
   [sf_issue]="ReplayEntries 16"
   [sf_align]="RecordDepth 16"
-  [sf_host]="ReadTableDepth 8 AwFifoDepth 8 ReturnBufferDepth 64 WriteBufferDepth 64"
-  [sf_ras]="LogDepth 8"
   [sf_raim]=""
+  [sf_host_rd_port]="Depth 8"
+  [sf_host_wr_port]="Depth 8"
+  [sf_host_rd_group]="Depth 64"
+  [sf_host_wr_group]="Depth 64"
+  [sf_ras_bucket]=""
+  [sf_ras_dev]=""
+  [sf_ras_mark]=""
+  [sf_ras_log]="Depth 8"
+  [sf_ras_scrub]=""
 )
-all_units="sf_csr sf_ecc_dec sf_refresh sf_rebuild sf_issue sf_align sf_raim sf_ras sf_host"
+declare -A tops=(
+  [sf_ecc_encoders]="sf_ecc"
+)
+all_units="sf_csr sf_ecc_dec sf_ecc_encoders sf_refresh sf_rebuild sf_issue sf_align sf_raim \
+sf_host_rd_port sf_host_wr_port sf_host_rd_group sf_host_wr_group sf_ras_bucket sf_ras_dev \
+sf_ras_mark sf_ras_log sf_ras_scrub"
 
 if [ "$#" -gt 0 ]; then
   units=("$@")
@@ -53,14 +67,16 @@ expand() {
 }
 
 run_unit() {
-  local unit="$1" dir="$out/$1"
+  local unit="$1" dir="$out/$1" top="${tops[$1]:-$1}"
   mkdir -p "$dir"
   expand "$root/rtl/sf_top.f" > "$dir/files.txt"
   cp -p "$root/syn/sf_top.sdc" "$dir/constraint.sdc"
   # The flow repairs hold on global-route parasitics, and the detailed routes of sf_csr moved its
   # RAM data inputs by up to 14 ps at the fast corner. Hold is therefore repaired to +20 ps.
+  # Line-wide units have more pins (13,359 on sf_issue) than two-track spacing on M4 and M5
+  # leaves room for around the die, so pins take every track of M4 to M7.
   cat > "$dir/config.new" <<CFG
-export DESIGN_NAME          = $unit
+export DESIGN_NAME          = $top
 export DESIGN_NICKNAME      = $unit
 export PLATFORM             = asap7
 export VERILOG_FILES        = $(tr '\n' ' ' < "$dir/files.txt")
@@ -82,6 +98,9 @@ export GDS_ALLOW_EMPTY      = fake.*
 export CORE_UTILIZATION     = 45
 export PLACE_DENSITY        = 0.60
 export HOLD_SLACK_MARGIN    = 20
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 CFG
   if [ -n "${sizes[$unit]}" ]; then
     echo "export VERILOG_TOP_PARAMS   = ${sizes[$unit]}" >> "$dir/config.new"
@@ -172,7 +191,8 @@ for unit in "${units[@]}"; do
   [ -z "$target" ] || continue
   if [[ " $gate_units " == *" $unit "* ]]; then
     # shellcheck disable=SC2086
-    python3 "$root/syn/gate_reset.py" "$out/$unit/results/asap7/$unit/base/6_final.v" "$unit" \
+    python3 "$root/syn/gate_reset.py" "$out/$unit/results/asap7/$unit/base/6_final.v" \
+      "${tops[$unit]:-$unit}" \
       "$out/$unit/gate" --data ${data_outputs[$unit]:-} > "$out/$unit/gate.log" 2>&1 \
       || { echo "gate-level reset check of $unit failed (see $out/$unit/gate.log)"; status=1; }
   fi

@@ -7,7 +7,8 @@
 module sf_ecc
   import sf_pkg::*;
 #(
-    parameter logic Group = 1'b0
+    parameter logic        Group       = 1'b0,
+    parameter int unsigned NumDecoders = NumChannels
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,7 +79,7 @@ module sf_ecc
 
   assign dec_hash = addr_hash(Group, stripe_meta_i.addr);
 
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_dec
+  for (genvar c = 0; c < NumDecoders; c++) begin : gen_dec
     sf_ecc_dec #(
         .Channel(c)
     ) u_dec (
@@ -91,6 +92,12 @@ module sf_ecc
         .data_o  (dec_data_o[c]),
         .status_o(dec_status_o[c])
     );
+  end
+
+  // Channels without a decoder, in the layout of the encoders alone
+  for (genvar c = NumDecoders; c < NumChannels; c++) begin : gen_no_dec
+    assign dec_data_o[c]   = '0;
+    assign dec_status_o[c] = '0;
   end
 
   // Stripe meta beside the decoders
