@@ -53,7 +53,9 @@ package sf_pkg;
   localparam int unsigned RrbIdxWidth     = $clog2(RrbDepth);
   localparam int unsigned WdbIdxWidth     = $clog2(WdbDepth);
   localparam int unsigned MdbIdxWidth     = $clog2(MdbDepth);
-  localparam int unsigned SlotWidth       = RrbIdxWidth;
+  // A maintenance write carries its poison flag above the data buffer line
+  localparam int unsigned SlotWidth       = (RrbIdxWidth > MdbIdxWidth) ? RrbIdxWidth
+                                                                        : MdbIdxWidth + 1;
   localparam int unsigned EntryIdxWidth   = $clog2(ReadQueueDepth);
   localparam int unsigned InitAddrWidth   = $clog2(InitListDepth);
   localparam int unsigned InitRetireLanes = 2;

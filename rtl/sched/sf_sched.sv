@@ -7,7 +7,15 @@
 module sf_sched
   import sf_pkg::*;
   import sf_sched_pkg::*;
-(
+#(
+    // Queue and step depths. The package values are the product's and the maxima that the index
+    // and slot widths at the ports are sized for.
+    parameter int unsigned ReadDepth       = ReadQueueDepth,
+    parameter int unsigned WriteDepth      = WriteQueueDepth,
+    parameter int unsigned MaintReadDepth  = MaintRdDepth,
+    parameter int unsigned MaintWriteDepth = MaintWrDepth,
+    parameter int unsigned StepDepth       = MaintDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -80,8 +88,16 @@ module sf_sched
     output logic join_refresh_issue_o
 );
 
+  localparam int unsigned RdEntries = ReadDepth + MaintReadDepth;
+  localparam int unsigned WrEntries = WriteDepth + MaintWriteDepth;
+  localparam int unsigned WrSelWidth = $clog2(WrEntries);
+  localparam int unsigned WrHostSelWidth = $clog2(WriteDepth);
   localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1);
   localparam int unsigned WrCountWidth = $clog2(NumWrEntries + 1);
+  localparam int unsigned StepIdxWidth = $clog2(StepDepth);
+  localparam int unsigned StepWaitWidth = $clog2(StepDepth + 1);
+  localparam int unsigned MaintRdEntryWidth = $clog2(MaintReadDepth);
+  localparam int unsigned MaintWrEntryWidth = $clog2(MaintWriteDepth);
 
   // Ports open one cycle after reset
   logic running_q;
@@ -117,8 +133,8 @@ module sf_sched
   logic                                             enq_wr_valid;
   dram_addr_t                                       enq_wr_addr;
   logic       [    WdbIdxWidth-1:0]                 enq_wr_idx;
-  logic       [   NumRdEntries-1:0]                 rd_valid;
-  logic       [   NumWrEntries-1:0]                 wr_valid;
+  logic       [      RdEntries-1:0]                 rd_valid;
+  logic       [      WrEntries-1:0]                 wr_valid;
   logic       [                2:0]                 lookup_found;
   logic       [                2:0][WrIdxWidth-1:0] lookup_idx;
   logic       [                2:0]                 lookup_issued;
@@ -176,9 +192,13 @@ module sf_sched
   logic                                             wb_wait_ready;
   logic                                             wb_poison;
   logic                                             maint_busy;
-  mnt_kind_e  [     MaintDepth-1:0]                 maint_kind;
+  mnt_kind_e  [      StepDepth-1:0]                 maint_kind;
 
-  sf_sched_maint u_maint (
+  sf_sched_maint #(
+      .Depth  (StepDepth),
+      .RdDepth(MaintReadDepth),
+      .WrDepth(MaintWriteDepth)
+  ) u_maint (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .accept_ok_i       (running_q),
@@ -187,41 +207,56 @@ module sf_sched
       .mnt_req_i         (mnt_req_i),
       .mnt_req_ready_o   (mnt_req_ready_o),
       .accept_valid_o    (mnt_accept),
-      .accept_slot_o     (mnt_accept_slot),
-      .accept_entry_o    (mnt_accept_entry),
-      .rd_entry_valid_i  (rd_valid[NumRdEntries-1:ReadQueueDepth]),
-      .wr_entry_valid_i  (wr_valid[NumWrEntries-1:WriteQueueDepth]),
+      .accept_slot_o     (mnt_accept_slot[StepIdxWidth-1:0]),
+      .accept_entry_o    (mnt_accept_entry[MaintRdEntryWidth-1:0]),
+      .rd_entry_valid_i  (rd_valid[RdEntries-1:ReadDepth]),
+      .wr_entry_valid_i  (wr_valid[WrEntries-1:WriteDepth]),
       .read_alloc_valid_i(rd_alloc_valid[1]),
-      .read_alloc_slot_i (MdbIdxWidth'(rd_alloc_slot[1])),
+      .read_alloc_slot_i (StepIdxWidth'(rd_alloc_slot[1])),
       .host_wr_valid_i   (enq_wr_valid),
       .host_wr_addr_i    (enq_wr_addr),
       .host_wr_idx_i     (enq_wr_idx),
       .drain_i           (wb_drain),
-      .wait_count_o      (wb_wait_count),
+      .wait_count_o      (wb_wait_count[StepWaitWidth-1:0]),
       .wait_aged_o       (wb_wait_aged),
       .wait_ready_o      (wb_wait_ready),
       .wb_valid_o        (wb_valid),
       .wb_drop_o         (wb_drop),
-      .wb_slot_o         (wb_slot),
-      .wb_entry_o        (wb_entry),
+      .wb_slot_o         (wb_slot[StepIdxWidth-1:0]),
+      .wb_entry_o        (wb_entry[MaintWrEntryWidth-1:0]),
       .wb_addr_o         (wb_addr),
       .wb_poison_o       (wb_poison),
       .wr_retire_valid_i (wr_retire_valid_i),
       .wr_retire_maint_i (wr_retire_i.maint),
       .wr_retire_idx_i   (wr_retire_i.idx),
       .mdb_wr_valid_i    (mdb_wr_valid_i),
-      .mdb_wr_slot_i     (mdb_wr_slot_i),
+      .mdb_wr_slot_i     (mdb_wr_slot_i[StepIdxWidth-1:0]),
       .mdb_wr_data_i     (mdb_wr_data_i),
       .mdb_wr_ue_i       (mdb_wr_ue_i),
       .mdb_wr_mismatch_i (mdb_wr_mismatch_i),
       .mdb_rd_en_i       (mdb_rd_en_i),
-      .mdb_rd_slot_i     (mdb_rd_slot_i),
+      .mdb_rd_slot_i     (mdb_rd_slot_i[StepIdxWidth-1:0]),
       .mdb_rd_data_o     (mdb_rd_data_o),
       .mnt_done_valid_o  (mnt_done_valid_o),
       .mnt_done_o        (mnt_done_o),
       .kind_o            (maint_kind),
       .busy_o            (maint_busy)
   );
+
+  // A reduced scheduler keeps the package widths at its ports
+  if (StepIdxWidth < MdbIdxWidth) begin : g_step_pad
+    assign mnt_accept_slot[MdbIdxWidth-1:StepIdxWidth] = '0;
+    assign wb_slot[MdbIdxWidth-1:StepIdxWidth]         = '0;
+  end
+  if (StepWaitWidth < StepCountWidth) begin : g_wait_pad
+    assign wb_wait_count[StepCountWidth-1:StepWaitWidth] = '0;
+  end
+  if (MaintRdEntryWidth < MaintRdIdxWidth) begin : g_rd_entry_pad
+    assign mnt_accept_entry[MaintRdIdxWidth-1:MaintRdEntryWidth] = '0;
+  end
+  if (MaintWrEntryWidth < MaintWrIdxWidth) begin : g_wr_entry_pad
+    assign wb_entry[MaintWrIdxWidth-1:MaintWrEntryWidth] = '0;
+  end
 
   logic wb_alloc;
   assign wb_alloc = wb_valid && !wb_drop;
@@ -301,7 +336,10 @@ module sf_sched
   logic read_hold_q;
   logic rd_bank_idle;
 
-  sf_sched_enq u_enq (
+  sf_sched_enq #(
+      .ReadDepth (ReadDepth),
+      .WriteDepth(WriteDepth)
+  ) u_enq (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .running_i            (running_q),
@@ -326,7 +364,7 @@ module sf_sched
       .lookup_found_i       (lookup_found),
       .lookup_idx_i         (lookup_idx),
       .lookup_issued_i      (lookup_issued),
-      .rd_host_valid_i      (rd_valid[ReadQueueDepth-1:0]),
+      .rd_host_valid_i      (rd_valid[ReadDepth-1:0]),
       .bank_open_i          (bank_open),
       .bank_open_d_i        (bank_open_d),
       .bank_row_d_i         (bank_row_d),
@@ -370,42 +408,47 @@ module sf_sched
   logic                                         requeue_wr;
   logic       [  WrIdxWidth-1:0]                requeue_wr_idx;
   logic                                         retire_wr;
-  logic       [NumWrEntries-1:0]                wr_open;
-  logic       [NumRdEntries-1:0]                rd_col_ready;
-  logic       [NumRdEntries-1:0]                rd_col_top;
-  logic       [NumRdEntries-1:0]                rd_row_ready;
-  logic       [NumRdEntries-1:0]                rd_row_top;
-  logic       [NumRdEntries-1:0]                rd_row_over;
-  logic       [NumRdEntries-1:0]                rd_row_act;
-  logic       [NumRdEntries-1:0]                rd_other_hit;
-  dram_addr_t [NumRdEntries-1:0]                rd_addr;
-  logic       [NumRdEntries-1:0][SlotWidth-1:0] rd_slot;
+  logic       [   WrEntries-1:0]                wr_open;
+  logic       [   RdEntries-1:0]                rd_col_ready;
+  logic       [   RdEntries-1:0]                rd_col_top;
+  logic       [   RdEntries-1:0]                rd_row_ready;
+  logic       [   RdEntries-1:0]                rd_row_top;
+  logic       [   RdEntries-1:0]                rd_row_over;
+  logic       [   RdEntries-1:0]                rd_row_act;
+  logic       [   RdEntries-1:0]                rd_other_hit;
+  dram_addr_t [   RdEntries-1:0]                rd_addr;
+  logic       [   RdEntries-1:0][SlotWidth-1:0] rd_slot;
   logic                                         rd_any_valid;
   logic                                         rd_any_issued;
   logic                                         rd_any_elig;
   logic                                         rd_host_aged;
   logic       [RdCountWidth-1:0]                rd_pend_count;
   logic       [    MaxRanks-1:0]                rd_rank_busy;
-  logic       [NumWrEntries-1:0]                wr_col_ready;
-  logic       [NumWrEntries-1:0]                wr_col_top;
-  logic       [NumWrEntries-1:0]                wr_row_ready;
-  logic       [NumWrEntries-1:0]                wr_row_top;
-  logic       [NumWrEntries-1:0]                wr_row_over;
-  logic       [NumWrEntries-1:0]                wr_row_act;
-  logic       [NumWrEntries-1:0]                wr_other_hit;
-  dram_addr_t [NumWrEntries-1:0]                wr_addr;
-  logic       [NumWrEntries-1:0][SlotWidth-1:0] wr_slot;
+  logic       [   WrEntries-1:0]                wr_col_ready;
+  logic       [   WrEntries-1:0]                wr_col_top;
+  logic       [   WrEntries-1:0]                wr_row_ready;
+  logic       [   WrEntries-1:0]                wr_row_top;
+  logic       [   WrEntries-1:0]                wr_row_over;
+  logic       [   WrEntries-1:0]                wr_row_act;
+  logic       [   WrEntries-1:0]                wr_other_hit;
+  dram_addr_t [   WrEntries-1:0]                wr_addr;
+  logic       [   WrEntries-1:0][SlotWidth-1:0] wr_slot;
   logic                                         wr_any_valid;
   logic                                         wr_any_issued;
   logic                                         wr_any_elig;
   logic                                         wr_host_aged;
   logic                                         wr_maint_aged;
   logic       [WrCountWidth-1:0]                wr_maint_count;
-  logic       [NumWrEntries-1:0]                wr_pend;
+  logic       [   WrEntries-1:0]                wr_pend;
   logic       [WrCountWidth-1:0]                wr_pend_count;
   logic       [    MaxRanks-1:0]                wr_rank_busy;
 
-  sf_sched_sides u_sides (
+  sf_sched_sides #(
+      .ReadDepth      (ReadDepth),
+      .WriteDepth     (WriteDepth),
+      .MaintReadDepth (MaintReadDepth),
+      .MaintWriteDepth(MaintWriteDepth)
+  ) u_sides (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .sched_cfg_i          (sched_cfg_i),
@@ -553,7 +596,10 @@ module sf_sched
   // Read and write modes
   // ---------------------------------------------------------------------------
 
-  sf_sched_mode u_mode (
+  sf_sched_mode #(
+      .WriteDepth     (WriteDepth),
+      .MaintWriteDepth(MaintWriteDepth)
+  ) u_mode (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .sched_cfg_i     (sched_cfg_i),
@@ -576,17 +622,17 @@ module sf_sched
       .wb_wait_ready_i (wb_wait_ready),
       .wb_take_i       (wb_valid),
       .wb_alloc_i      (wb_alloc),
-      .wb_alloc_idx_i  (WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_entry)),
+      .wb_alloc_idx_i  (WrIdxWidth'(WriteDepth) + WrIdxWidth'(wb_entry)),
       .wb_drain_o      (wb_drain),
       .write_mode_o    (write_mode_q),
       .read_hold_o     (read_hold_q),
       .wr_open_o       (wr_open)
   );
 
-  logic [NumRdEntries-1:0] rd_col_open;
-  logic [NumRdEntries-1:0] rd_row_open;
-  logic [NumWrEntries-1:0] wr_col_open;
-  logic [NumWrEntries-1:0] wr_row_open;
+  logic [RdEntries-1:0] rd_col_open;
+  logic [RdEntries-1:0] rd_row_open;
+  logic [WrEntries-1:0] wr_col_open;
+  logic [WrEntries-1:0] wr_row_open;
 
   assign rd_col_open = read_hold_q ? '0 : rd_col_ready;
   assign rd_row_open = read_hold_q ? '0 : rd_row_ready;
@@ -597,14 +643,17 @@ module sf_sched
 
   `SF_ASSERT_NEVER(
       WriteOutsideBatch,
-      write_mode_q && col_pick.valid && col_pick.write && !wr_open[WrIdxWidth'(col_pick.idx)],
+      write_mode_q && col_pick.valid && col_pick.write && !wr_open[col_pick.idx[WrSelWidth-1:0]],
       clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Stage 2
   // ---------------------------------------------------------------------------
 
-  sf_sched_pick u_pick (
+  sf_sched_pick #(
+      .RdEntries(RdEntries),
+      .WrEntries(WrEntries)
+  ) u_pick (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .timing_cfg_i  (timing_cfg_q),
@@ -662,18 +711,18 @@ module sf_sched
       col_cmd_q.addr  <= col_pick.addr;
       col_cmd_q.slot  <= col_slot;
       if (col_pick.write) begin
-        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(WriteQueueDepth);
+        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(WriteDepth);
         col_cmd_q.entry.write <= 1'b1;
-        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(WriteQueueDepth);
-        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(WriteQueueDepth))
-                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(WriteQueueDepth))
+        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(WriteDepth);
+        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(WriteDepth))
+                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(WriteDepth))
                                : EntryIdxWidth'(col_pick.idx);
       end else begin
-        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(ReadQueueDepth);
+        col_cmd_q.maint <= col_pick.idx >= SideIdxWidth'(ReadDepth);
         col_cmd_q.entry.write <= 1'b0;
-        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(ReadQueueDepth);
-        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(ReadQueueDepth))
-                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(ReadQueueDepth))
+        col_cmd_q.entry.maint <= col_pick.idx >= SideIdxWidth'(ReadDepth);
+        col_cmd_q.entry.idx   <= (col_pick.idx >= SideIdxWidth'(ReadDepth))
+                               ? EntryIdxWidth'(col_pick.idx - SideIdxWidth'(ReadDepth))
                                : EntryIdxWidth'(col_pick.idx);
       end
     end
@@ -681,9 +730,9 @@ module sf_sched
 
   // Step kind of a maintenance command, from the step's slot
   always_comb begin
-    logic [MdbIdxWidth-1:0] step;
+    logic [StepIdxWidth-1:0] step;
     col_cmd_o      = col_cmd_q;
-    step           = col_cmd_q.slot[MdbIdxWidth-1:0];
+    step           = col_cmd_q.slot[StepIdxWidth-1:0];
     col_cmd_o.kind = MNT_SCRUB_PATROL;
     if (col_cmd_q.maint && col_cmd_q.op != COL_NOP) begin
       col_cmd_o.kind = maint_kind[step];
@@ -730,7 +779,13 @@ module sf_sched
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `SF_ASSERT_NEVER(WriteSlotBusy, enq_wr_valid && wr_valid[WrIdxWidth'(enq_wr_idx)], clk_i, rst_ni)
+  logic [WriteDepth-1:0] wr_host_valid;
+  assign wr_host_valid = wr_valid[WriteDepth-1:0];
+
+  `SF_ASSERT_NEVER(WriteSlotBusy, enq_wr_valid && wr_host_valid[enq_wr_idx[WrHostSelWidth-1:0]],
+                   clk_i, rst_ni)
+  `SF_ASSERT_NEVER(WriteSlotRange, wr_req_valid_i && int'(wr_req_i.slot) >= int'(WriteDepth),
+                   clk_i, rst_ni)
   `SF_ASSERT_NEVER(ReadWhileWriteReturned, read_hold_q && col_pick.valid && !col_pick.write, clk_i,
                    rst_ni)
   `SF_COVER(ReadHold, read_hold_q, clk_i, rst_ni)
@@ -792,7 +847,7 @@ module sf_sched
 `endif
 
   logic unused;
-  assign unused = ^{rd_retire_i.write, wr_retire_i.write, rd_valid[NumRdEntries-1:ReadQueueDepth],
-                    wr_valid[NumWrEntries-1:WriteQueueDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
+  assign unused = ^{mdb_wr_slot_i, mdb_rd_slot_i, rd_retire_i.write, wr_retire_i.write, rd_valid[RdEntries-1:ReadDepth],
+                    wr_valid[WrEntries-1:WriteDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
 
 endmodule

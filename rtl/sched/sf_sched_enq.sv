@@ -7,7 +7,11 @@
 module sf_sched_enq
   import sf_pkg::*;
   import sf_sched_pkg::*;
-(
+#(
+    parameter  int unsigned ReadDepth    = ReadQueueDepth,
+    parameter  int unsigned WriteDepth   = WriteQueueDepth,
+    localparam int unsigned FreeIdxWidth = $clog2(ReadDepth)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic running_i,
@@ -44,13 +48,13 @@ module sf_sched_enq
     input  logic       [2:0]                 lookup_issued_i,
 
     // Queue and bank state
-    input logic [ReadQueueDepth-1:0]               rd_host_valid_i,
-    input logic [  NumFlatBanks-1:0]               bank_open_i,
-    input logic [  NumFlatBanks-1:0]               bank_open_d_i,
-    input logic [  NumFlatBanks-1:0][RowWidth-1:0] bank_row_d_i,
-    input logic [  NumFlatBanks-1:0]               act_ok_i,
-    input logic                                    rd_bank_idle_i,
-    input logic                                    read_open_i,
+    input logic [   ReadDepth-1:0]               rd_host_valid_i,
+    input logic [NumFlatBanks-1:0]               bank_open_i,
+    input logic [NumFlatBanks-1:0]               bank_open_d_i,
+    input logic [NumFlatBanks-1:0][RowWidth-1:0] bank_row_d_i,
+    input logic [NumFlatBanks-1:0]               act_ok_i,
+    input logic                                  rd_bank_idle_i,
+    input logic                                  read_open_i,
 
     // Allocation into the read side (port 0 host read, port 1 maintenance read)
     output logic       [1:0]                 rd_alloc_valid_o,
@@ -113,31 +117,35 @@ module sf_sched_enq
     dram_addr_t                 addr;
   } maint_rd_stage_t;
 
-  host_rd_stage_t                       enq_rd_q;
-  host_wr_stage_t                       enq_wr_q;
-  maint_rd_stage_t                      enq_mnt_q;
+  host_rd_stage_t                      enq_rd_q;
+  host_wr_stage_t                      enq_wr_q;
+  maint_rd_stage_t                     enq_mnt_q;
 
-  logic            [ReadQueueDepth-1:0] rd_free;
-  logic            [ReadQueueDepth-1:0] rd_reserved;
-  logic                                 rd_free_valid;
-  logic            [ReadQueueDepth-1:0] rd_free_onehot;
-  logic            [ EntryIdxWidth-1:0] rd_free_idx;
+  logic            [    ReadDepth-1:0] rd_free;
+  logic            [    ReadDepth-1:0] rd_reserved;
+  logic                                rd_free_valid;
+  logic            [    ReadDepth-1:0] rd_free_onehot;
+  logic            [EntryIdxWidth-1:0] rd_free_idx;
 
   always_comb begin
     rd_reserved = '0;
-    rd_reserved[enq_rd_q.idx] = enq_rd_q.valid;
+    rd_reserved[enq_rd_q.idx[FreeIdxWidth-1:0]] = enq_rd_q.valid;
   end
   assign rd_free = ~rd_host_valid_i & ~rd_reserved;
 
   sf_ffs #(
-      .N(ReadQueueDepth)
+      .N(ReadDepth)
   ) u_rd_free (
       .req_i       (rd_free),
       .start_mask_i('0),
       .valid_o     (rd_free_valid),
       .onehot_o    (rd_free_onehot),
-      .idx_o       (rd_free_idx)
+      .idx_o       (rd_free_idx[FreeIdxWidth-1:0])
   );
+
+  if (FreeIdxWidth < EntryIdxWidth) begin : g_free_pad
+    assign rd_free_idx[EntryIdxWidth-1:FreeIdxWidth] = '0;
+  end
 
   logic rd_accept;
   logic wr_accept;
@@ -194,7 +202,7 @@ module sf_sched_enq
     blocker_t blk;
     if (wb_alloc_i && wb_addr_i == addr) begin
       blk.valid  = 1'b1;
-      blk.idx    = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_entry_i);
+      blk.idx    = WrIdxWidth'(WriteDepth) + WrIdxWidth'(wb_entry_i);
       blk.issued = 1'b0;
     end else if (enq_wr_q.valid && enq_wr_q.addr == addr) begin
       blk.valid  = 1'b1;
@@ -232,7 +240,7 @@ module sf_sched_enq
 
   assign rd_alloc_valid_o      = {enq_mnt_q.valid, enq_rd_q.valid};
   assign rd_alloc_idx_o[0]     = RdIdxWidth'(enq_rd_q.idx);
-  assign rd_alloc_idx_o[1]     = RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(enq_mnt_q.entry);
+  assign rd_alloc_idx_o[1]     = RdIdxWidth'(ReadDepth) + RdIdxWidth'(enq_mnt_q.entry);
   assign rd_alloc_addr_o       = {enq_mnt_q.addr, enq_rd_q.addr};
   assign rd_alloc_slot_o[0]    = enq_rd_q.slot;
   assign rd_alloc_slot_o[1]    = SlotWidth'(enq_mnt_q.slot);
@@ -244,7 +252,7 @@ module sf_sched_enq
   // A poisoned write-back carries its flag in the top slot bit
   assign wr_alloc_valid_o      = {wb_alloc_i, enq_wr_q.valid};
   assign wr_alloc_idx_o[0]     = WrIdxWidth'(enq_wr_q.idx);
-  assign wr_alloc_idx_o[1]     = WrIdxWidth'(WriteQueueDepth) + WrIdxWidth'(wb_entry_i);
+  assign wr_alloc_idx_o[1]     = WrIdxWidth'(WriteDepth) + WrIdxWidth'(wb_entry_i);
   assign wr_alloc_addr_o       = {wb_addr_i, enq_wr_q.addr};
   assign wr_alloc_slot_o[0]    = SlotWidth'(enq_wr_q.idx);
   assign wr_alloc_slot_o[1]    = {wb_poison_i, wb_slot_i};

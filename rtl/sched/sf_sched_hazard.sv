@@ -7,7 +7,10 @@
 module sf_sched_hazard
   import sf_pkg::*;
   import sf_sched_pkg::*;
-(
+#(
+    parameter int unsigned RdEntries = NumRdEntries,
+    parameter int unsigned WrEntries = NumWrEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,29 +26,29 @@ module sf_sched_hazard
     input col_pick_t col_q_i,
     input row_pick_t row_q_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [NumRdEntries-1:0] rd_pick_i,
-    input logic [NumWrEntries-1:0] wr_pick_i,
+    input logic [RdEntries-1:0] rd_pick_i,
+    input logic [WrEntries-1:0] wr_pick_i,
 
     // Activate room that stage 1 will see in the next cycle
     input logic [MaxRanks-1:0][2:0] faw_room_i,
 
     // Candidates, with their registered bank fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input dram_addr_t [NumRdEntries-1:0] rd_addr_i,
-    input logic       [NumRdEntries-1:0] rd_row_act_i,
-    input dram_addr_t [NumWrEntries-1:0] wr_addr_i,
-    input logic       [NumWrEntries-1:0] wr_row_act_i,
-    input dram_addr_t                    fresh_addr_i,
-    input phy_row_t   [    MaxRanks-1:0] rank_cmd_i,
+    input dram_addr_t [RdEntries-1:0] rd_addr_i,
+    input logic       [RdEntries-1:0] rd_row_act_i,
+    input dram_addr_t [WrEntries-1:0] wr_addr_i,
+    input logic       [WrEntries-1:0] wr_row_act_i,
+    input dram_addr_t                 fresh_addr_i,
+    input phy_row_t   [ MaxRanks-1:0] rank_cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Candidates clear of the picks that stage 1 has not seen
-    output logic [NumRdEntries-1:0] rd_col_ok_o,
-    output logic [NumRdEntries-1:0] rd_row_ok_o,
-    output logic [NumWrEntries-1:0] wr_col_ok_o,
-    output logic [NumWrEntries-1:0] wr_row_ok_o,
-    output logic                    fresh_ok_o,
-    output logic [    MaxRanks-1:0] rank_ok_o
+    output logic [RdEntries-1:0] rd_col_ok_o,
+    output logic [RdEntries-1:0] rd_row_ok_o,
+    output logic [WrEntries-1:0] wr_col_ok_o,
+    output logic [WrEntries-1:0] wr_row_ok_o,
+    output logic                 fresh_ok_o,
+    output logic [ MaxRanks-1:0] rank_ok_o
 );
 
   // ---------------------------------------------------------------------------
@@ -205,10 +208,10 @@ module sf_sched_hazard
   end
 
   // The same entry stays out for the two cycles until stage 1 sees it issued
-  logic [NumRdEntries-1:0] rd_pick_q;
-  logic [NumWrEntries-1:0] wr_pick_q;
-  logic [NumRdEntries-1:0] rd_taken_q;
-  logic [NumWrEntries-1:0] wr_taken_q;
+  logic [RdEntries-1:0] rd_pick_q;
+  logic [WrEntries-1:0] wr_pick_q;
+  logic [RdEntries-1:0] rd_taken_q;
+  logic [WrEntries-1:0] wr_taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,14 +233,14 @@ module sf_sched_hazard
   // Lookups by the candidates' own bank
   // ---------------------------------------------------------------------------
 
-  for (genvar e = 0; e < NumRdEntries; e++) begin : g_rd_ok
+  for (genvar e = 0; e < RdEntries; e++) begin : g_rd_ok
     logic [FlatBankWidth-1:0] bank;
     assign bank           = flat_bank(rd_addr_i[e]);
     assign rd_col_ok_o[e] = !busy_q.col[0][bank] && !rd_taken_q[e];
     assign rd_row_ok_o[e] = !(rd_row_act_i[e] ? busy_q.act[bank] : busy_q.pre[bank]);
   end
 
-  for (genvar e = 0; e < NumWrEntries; e++) begin : g_wr_ok
+  for (genvar e = 0; e < WrEntries; e++) begin : g_wr_ok
     logic [FlatBankWidth-1:0] bank;
     assign bank           = flat_bank(wr_addr_i[e]);
     assign wr_col_ok_o[e] = !busy_q.col[1][bank] && !wr_taken_q[e];

@@ -9,8 +9,12 @@ module sf_sched_mode
   import sf_pkg::*;
   import sf_sched_pkg::*;
 #(
-    localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1),
-    localparam int unsigned WrCountWidth = $clog2(NumWrEntries + 1)
+    parameter  int unsigned WriteDepth      = WriteQueueDepth,
+    parameter  int unsigned MaintWriteDepth = MaintWrDepth,
+    localparam int unsigned WrEntries       = WriteDepth + MaintWriteDepth,
+    localparam int unsigned WrSelWidth      = $clog2(WrEntries),
+    localparam int unsigned RdCountWidth    = $clog2(NumRdEntries + 1),
+    localparam int unsigned WrCountWidth    = $clog2(NumWrEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,7 +40,7 @@ module sf_sched_mode
     input logic                    wr_maint_aged_i,
     input logic [WrCountWidth-1:0] wr_pend_count_i,
     input logic [WrCountWidth-1:0] wr_maint_count_i,
-    input logic [NumWrEntries-1:0] wr_pend_i,
+    input logic [   WrEntries-1:0] wr_pend_i,
 
     // Write-backs waiting in the step table, and the one drained in this cycle
     input  logic [StepCountWidth-1:0] wb_wait_count_i,
@@ -47,9 +51,9 @@ module sf_sched_mode
     input  logic [    WrIdxWidth-1:0] wb_alloc_idx_i,
     output logic                      wb_drain_o,
 
-    output logic                    write_mode_o,
-    output logic                    read_hold_o,
-    output logic [NumWrEntries-1:0] wr_open_o
+    output logic                 write_mode_o,
+    output logic                 read_hold_o,
+    output logic [WrEntries-1:0] wr_open_o
 );
 
   // ---------------------------------------------------------------------------
@@ -59,17 +63,17 @@ module sf_sched_mode
   // A returned write may have reached some channels and not others, so no read of either side
   // goes out until every returned write has been picked again. A torn stripe read in between
   // fails the parity check, or rebuilds wrong data with a channel erased.
-  logic [NumWrEntries-1:0] wr_returned_q;
-  logic [NumWrEntries-1:0] wr_returned_d;
-  logic                    read_hold_q;
+  logic [WrEntries-1:0] wr_returned_q;
+  logic [WrEntries-1:0] wr_returned_d;
+  logic                 read_hold_q;
 
   always_comb begin
     wr_returned_d = wr_returned_q;
     if (issue_wr_i) begin
-      wr_returned_d[issue_wr_idx_i] = 1'b0;
+      wr_returned_d[issue_wr_idx_i[WrSelWidth-1:0]] = 1'b0;
     end
     if (requeue_wr_i) begin
-      wr_returned_d[requeue_wr_idx_i] = 1'b1;
+      wr_returned_d[requeue_wr_idx_i[WrSelWidth-1:0]] = 1'b1;
     end
   end
 
@@ -99,15 +103,15 @@ module sf_sched_mode
   logic                      read_long;
   logic                      batch_done;
   logic                      batch_long;
-  logic [  NumWrEntries-1:0] batch_mask_q;
-  logic [  NumWrEntries-1:0] batch_mask_d;
+  logic [     WrEntries-1:0] batch_mask_q;
+  logic [     WrEntries-1:0] batch_mask_d;
   logic [  WrCountWidth-1:0] host_left_q;
   logic [  WrCountWidth-1:0] host_left_d;
   logic [StepCountWidth-1:0] wb_left_q;
   logic [StepCountWidth-1:0] wb_left_d;
-  logic [  NumWrEntries-1:0] maint_part;
-  logic [  NumWrEntries-1:0] unseen_wr;
-  logic [  NumWrEntries-1:0] batch_pend;
+  logic [     WrEntries-1:0] maint_part;
+  logic [     WrEntries-1:0] unseen_wr;
+  logic [     WrEntries-1:0] batch_pend;
   logic [  WrCountWidth-1:0] host_pend;
   logic [  WrCountWidth-1:0] host_above;
   logic [  WrCountWidth-1:0] host_floor;
@@ -118,8 +122,8 @@ module sf_sched_mode
   logic                      snapshot;
   logic                      trickle;
 
-  for (genvar e = 0; e < NumWrEntries; e++) begin : g_maint_part
-    assign maint_part[e] = e >= WriteQueueDepth;
+  for (genvar e = 0; e < WrEntries; e++) begin : g_maint_part
+    assign maint_part[e] = e >= WriteDepth;
   end
 
   // The queue counts a pick as issued one cycle after col_q. We work from registered picks
@@ -127,16 +131,16 @@ module sf_sched_mode
   always_comb begin
     unseen_wr = '0;
     if (col_q_i.valid && col_q_i.write) begin
-      unseen_wr[WrIdxWidth'(col_q_i.idx)] = 1'b1;
+      unseen_wr[col_q_i.idx[WrSelWidth-1:0]] = 1'b1;
     end
   end
 
-  assign host_picked = col_q_i.valid && col_q_i.write && !maint_part[WrIdxWidth'(col_q_i.idx)]
-                    && batch_mask_q[WrIdxWidth'(col_q_i.idx)];
+  assign host_picked = col_q_i.valid && col_q_i.write && !maint_part[col_q_i.idx[WrSelWidth-1:0]]
+                    && batch_mask_q[col_q_i.idx[WrSelWidth-1:0]];
   assign batch_pend = wr_pend_i & ~unseen_wr;
   assign host_pend   = wr_pend_count_i - wr_maint_count_i
                      - WrCountWidth'(col_q_i.valid && col_q_i.write
-                                     && !maint_part[WrIdxWidth'(col_q_i.idx)]);
+                                     && !maint_part[col_q_i.idx[WrSelWidth-1:0]]);
   assign host_above = (host_pend > sched_cfg_i.wr_lo_wm) ? host_pend - sched_cfg_i.wr_lo_wm : '0;
   assign host_min    = (host_pend < WrCountWidth'(sched_cfg_i.min_batch))
                      ? host_pend : WrCountWidth'(sched_cfg_i.min_batch);
@@ -213,14 +217,14 @@ module sf_sched_mode
       end else begin
         host_left_d = (host_above > host_floor) ? host_above : host_floor;
       end
-    end else if (col_q_i.valid && col_q_i.write && batch_mask_q[WrIdxWidth'(col_q_i.idx)]) begin
-      batch_mask_d[WrIdxWidth'(col_q_i.idx)] = 1'b0;
+    end else if (col_q_i.valid && col_q_i.write && batch_mask_q[col_q_i.idx[WrSelWidth-1:0]]) begin
+      batch_mask_d[col_q_i.idx[WrSelWidth-1:0]] = 1'b0;
       if (host_picked && host_left_q != '0) begin
         host_left_d = host_left_q - 1'b1;
       end
     end
     if (wb_alloc_i) begin
-      batch_mask_d[wb_alloc_idx_i] = 1'b1;
+      batch_mask_d[wb_alloc_idx_i[WrSelWidth-1:0]] = 1'b1;
     end
   end
 
@@ -249,7 +253,10 @@ module sf_sched_mode
   end
 
   assign write_mode_o = write_mode_q;
-  assign read_hold_o  = read_hold_q;
+
+  logic unused;
+  assign unused = ^{issue_wr_idx_i, requeue_wr_idx_i, wb_alloc_idx_i};
+  assign read_hold_o = read_hold_q;
 
   `SF_ASSERT_NEVER(BatchMemberIssued, |(batch_mask_q & ~wr_pend_i & ~unseen_wr), clk_i, rst_ni)
   `SF_COVER(BatchByWriteBacks, !write_mode_q && switch_mode && wb_due && !host_due, clk_i, rst_ni)

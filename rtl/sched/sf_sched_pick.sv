@@ -7,7 +7,12 @@
 module sf_sched_pick
   import sf_pkg::*;
   import sf_sched_pkg::*;
-(
+#(
+    parameter  int unsigned RdEntries  = NumRdEntries,
+    parameter  int unsigned WrEntries  = NumWrEntries,
+    localparam int unsigned RdFfsWidth = $clog2(RdEntries),
+    localparam int unsigned WrFfsWidth = $clog2(WrEntries)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -21,26 +26,26 @@ module sf_sched_pick
     input logic         write_mode_i,
 
     // Read side stage 1
-    input logic       [NumRdEntries-1:0]                rd_col_ready_i,
-    input logic       [NumRdEntries-1:0]                rd_col_top_i,
-    input logic       [NumRdEntries-1:0]                rd_row_ready_i,
-    input logic       [NumRdEntries-1:0]                rd_row_top_i,
-    input logic       [NumRdEntries-1:0]                rd_row_over_i,
-    input logic       [NumRdEntries-1:0]                rd_row_act_i,
-    input logic       [NumRdEntries-1:0]                rd_other_hit_i,
-    input dram_addr_t [NumRdEntries-1:0]                rd_addr_i,
-    input logic       [NumRdEntries-1:0][SlotWidth-1:0] rd_slot_i,
+    input logic       [RdEntries-1:0]                rd_col_ready_i,
+    input logic       [RdEntries-1:0]                rd_col_top_i,
+    input logic       [RdEntries-1:0]                rd_row_ready_i,
+    input logic       [RdEntries-1:0]                rd_row_top_i,
+    input logic       [RdEntries-1:0]                rd_row_over_i,
+    input logic       [RdEntries-1:0]                rd_row_act_i,
+    input logic       [RdEntries-1:0]                rd_other_hit_i,
+    input dram_addr_t [RdEntries-1:0]                rd_addr_i,
+    input logic       [RdEntries-1:0][SlotWidth-1:0] rd_slot_i,
 
     // Write side stage 1
-    input logic       [NumWrEntries-1:0]                wr_col_ready_i,
-    input logic       [NumWrEntries-1:0]                wr_col_top_i,
-    input logic       [NumWrEntries-1:0]                wr_row_ready_i,
-    input logic       [NumWrEntries-1:0]                wr_row_top_i,
-    input logic       [NumWrEntries-1:0]                wr_row_over_i,
-    input logic       [NumWrEntries-1:0]                wr_row_act_i,
-    input logic       [NumWrEntries-1:0]                wr_other_hit_i,
-    input dram_addr_t [NumWrEntries-1:0]                wr_addr_i,
-    input logic       [NumWrEntries-1:0][SlotWidth-1:0] wr_slot_i,
+    input logic       [WrEntries-1:0]                wr_col_ready_i,
+    input logic       [WrEntries-1:0]                wr_col_top_i,
+    input logic       [WrEntries-1:0]                wr_row_ready_i,
+    input logic       [WrEntries-1:0]                wr_row_top_i,
+    input logic       [WrEntries-1:0]                wr_row_over_i,
+    input logic       [WrEntries-1:0]                wr_row_act_i,
+    input logic       [WrEntries-1:0]                wr_other_hit_i,
+    input dram_addr_t [WrEntries-1:0]                wr_addr_i,
+    input logic       [WrEntries-1:0][SlotWidth-1:0] wr_slot_i,
 
     // ACT for a host read still in the enqueue stage; its column is not needed
     input logic                          fresh_act_i,
@@ -65,18 +70,21 @@ module sf_sched_pick
 );
 
   // Candidates clear of the unseen picks
-  logic      [NumRdEntries-1:0] rd_col_ok;
-  logic      [NumRdEntries-1:0] rd_row_ok;
-  logic      [NumWrEntries-1:0] wr_col_ok;
-  logic      [NumWrEntries-1:0] wr_row_ok;
-  logic                         fresh_ok;
-  logic      [    MaxRanks-1:0] rank_ok;
-  logic      [NumRdEntries-1:0] rd_picked;
-  logic      [NumWrEntries-1:0] wr_picked;
-  col_pick_t                    col_d;
-  row_pick_t                    row_d;
+  logic      [RdEntries-1:0] rd_col_ok;
+  logic      [RdEntries-1:0] rd_row_ok;
+  logic      [WrEntries-1:0] wr_col_ok;
+  logic      [WrEntries-1:0] wr_row_ok;
+  logic                      fresh_ok;
+  logic      [ MaxRanks-1:0] rank_ok;
+  logic      [RdEntries-1:0] rd_picked;
+  logic      [WrEntries-1:0] wr_picked;
+  col_pick_t                 col_d;
+  row_pick_t                 row_d;
 
-  sf_sched_hazard u_hazard (
+  sf_sched_hazard #(
+      .RdEntries(RdEntries),
+      .WrEntries(WrEntries)
+  ) u_hazard (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .timing_cfg_i(timing_cfg_i),
@@ -107,74 +115,74 @@ module sf_sched_pick
   assign col_allowed = enable_i && bank_enable_i;
   assign row_allowed = enable_i && bank_enable_i;
 
-  logic [NumRdEntries-1:0] rd_col_all;
-  logic [NumRdEntries-1:0] rd_col_pri;
-  logic [NumRdEntries-1:0] rd_row_all;
-  logic [NumRdEntries-1:0] rd_row_pri;
-  logic [NumRdEntries-1:0] rd_row_old;
-  logic [NumWrEntries-1:0] wr_col_all;
-  logic [NumWrEntries-1:0] wr_col_pri;
-  logic [NumWrEntries-1:0] wr_row_all;
-  logic [NumWrEntries-1:0] wr_row_pri;
-  logic [NumWrEntries-1:0] wr_row_old;
+  logic [RdEntries-1:0] rd_col_all;
+  logic [RdEntries-1:0] rd_col_pri;
+  logic [RdEntries-1:0] rd_row_all;
+  logic [RdEntries-1:0] rd_row_pri;
+  logic [RdEntries-1:0] rd_row_old;
+  logic [WrEntries-1:0] wr_col_all;
+  logic [WrEntries-1:0] wr_col_pri;
+  logic [WrEntries-1:0] wr_row_all;
+  logic [WrEntries-1:0] wr_row_pri;
+  logic [WrEntries-1:0] wr_row_old;
 
   // The side out of mode may only open closed banks, and only when the side in mode has no
   // row command, so the rows of the next batch are open by the time the mode turns
-  assign rd_col_all = {NumRdEntries{col_allowed && !write_mode_i}} & rd_col_ready_i & rd_col_ok;
+  assign rd_col_all = {RdEntries{col_allowed && !write_mode_i}} & rd_col_ready_i & rd_col_ok;
   assign rd_col_pri = rd_col_all & rd_col_top_i;
-  assign rd_row_all = {NumRdEntries{row_allowed}} & rd_row_ready_i & rd_row_ok
+  assign rd_row_all = {RdEntries{row_allowed}} & rd_row_ready_i & rd_row_ok
                     & (write_mode_i ? rd_row_act_i : '1);
-  assign rd_row_pri = {NumRdEntries{!write_mode_i}} & rd_row_all & rd_row_top_i;
-  assign rd_row_old = {NumRdEntries{!write_mode_i}} & rd_row_all & rd_row_over_i;
-  assign wr_col_all = {NumWrEntries{col_allowed && write_mode_i}} & wr_col_ready_i & wr_col_ok;
+  assign rd_row_pri = {RdEntries{!write_mode_i}} & rd_row_all & rd_row_top_i;
+  assign rd_row_old = {RdEntries{!write_mode_i}} & rd_row_all & rd_row_over_i;
+  assign wr_col_all = {WrEntries{col_allowed && write_mode_i}} & wr_col_ready_i & wr_col_ok;
   assign wr_col_pri = wr_col_all & wr_col_top_i;
-  assign wr_row_all = {NumWrEntries{row_allowed}} & wr_row_ready_i & wr_row_ok
+  assign wr_row_all = {WrEntries{row_allowed}} & wr_row_ready_i & wr_row_ok
                     & (write_mode_i ? '1 : wr_row_act_i);
-  assign wr_row_pri = {NumWrEntries{write_mode_i}} & wr_row_all & wr_row_top_i;
-  assign wr_row_old = {NumWrEntries{write_mode_i}} & wr_row_all & wr_row_over_i;
+  assign wr_row_pri = {WrEntries{write_mode_i}} & wr_row_all & wr_row_top_i;
+  assign wr_row_old = {WrEntries{write_mode_i}} & wr_row_all & wr_row_over_i;
 
   // ---------------------------------------------------------------------------
   // Rotating priority within the chosen class
   // ---------------------------------------------------------------------------
 
-  logic [NumRdEntries-1:0] rd_col_start_q;
-  logic [NumRdEntries-1:0] rd_row_start_q;
-  logic [NumWrEntries-1:0] wr_col_start_q;
-  logic [NumWrEntries-1:0] wr_row_start_q;
+  logic [RdEntries-1:0] rd_col_start_q;
+  logic [RdEntries-1:0] rd_row_start_q;
+  logic [WrEntries-1:0] wr_col_start_q;
+  logic [WrEntries-1:0] wr_row_start_q;
 
   logic rd_col_pri_v;
   logic rd_col_all_v;
   logic rd_row_pri_v;
   logic rd_row_all_v;
   logic rd_row_old_v;
-  logic [NumRdEntries-1:0] rd_col_pri_oh;
-  logic [NumRdEntries-1:0] rd_col_all_oh;
-  logic [NumRdEntries-1:0] rd_row_pri_oh;
-  logic [NumRdEntries-1:0] rd_row_all_oh;
-  logic [NumRdEntries-1:0] rd_row_old_oh;
-  logic [RdIdxWidth-1:0] rd_col_pri_idx;
-  logic [RdIdxWidth-1:0] rd_col_all_idx;
-  logic [RdIdxWidth-1:0] rd_row_pri_idx;
-  logic [RdIdxWidth-1:0] rd_row_all_idx;
-  logic [RdIdxWidth-1:0] rd_row_old_idx;
+  logic [RdEntries-1:0] rd_col_pri_oh;
+  logic [RdEntries-1:0] rd_col_all_oh;
+  logic [RdEntries-1:0] rd_row_pri_oh;
+  logic [RdEntries-1:0] rd_row_all_oh;
+  logic [RdEntries-1:0] rd_row_old_oh;
+  logic [RdFfsWidth-1:0] rd_col_pri_idx;
+  logic [RdFfsWidth-1:0] rd_col_all_idx;
+  logic [RdFfsWidth-1:0] rd_row_pri_idx;
+  logic [RdFfsWidth-1:0] rd_row_all_idx;
+  logic [RdFfsWidth-1:0] rd_row_old_idx;
   logic wr_col_pri_v;
   logic wr_col_all_v;
   logic wr_row_pri_v;
   logic wr_row_all_v;
   logic wr_row_old_v;
-  logic [NumWrEntries-1:0] wr_col_pri_oh;
-  logic [NumWrEntries-1:0] wr_col_all_oh;
-  logic [NumWrEntries-1:0] wr_row_pri_oh;
-  logic [NumWrEntries-1:0] wr_row_all_oh;
-  logic [NumWrEntries-1:0] wr_row_old_oh;
-  logic [WrIdxWidth-1:0] wr_col_pri_idx;
-  logic [WrIdxWidth-1:0] wr_col_all_idx;
-  logic [WrIdxWidth-1:0] wr_row_pri_idx;
-  logic [WrIdxWidth-1:0] wr_row_all_idx;
-  logic [WrIdxWidth-1:0] wr_row_old_idx;
+  logic [WrEntries-1:0] wr_col_pri_oh;
+  logic [WrEntries-1:0] wr_col_all_oh;
+  logic [WrEntries-1:0] wr_row_pri_oh;
+  logic [WrEntries-1:0] wr_row_all_oh;
+  logic [WrEntries-1:0] wr_row_old_oh;
+  logic [WrFfsWidth-1:0] wr_col_pri_idx;
+  logic [WrFfsWidth-1:0] wr_col_all_idx;
+  logic [WrFfsWidth-1:0] wr_row_pri_idx;
+  logic [WrFfsWidth-1:0] wr_row_all_idx;
+  logic [WrFfsWidth-1:0] wr_row_old_idx;
 
   sf_ffs #(
-      .N(NumRdEntries)
+      .N(RdEntries)
   ) u_rd_col_pri (
       .req_i       (rd_col_pri),
       .start_mask_i(rd_col_start_q),
@@ -183,7 +191,7 @@ module sf_sched_pick
       .idx_o       (rd_col_pri_idx)
   );
   sf_ffs #(
-      .N(NumRdEntries)
+      .N(RdEntries)
   ) u_rd_col_all (
       .req_i       (rd_col_all),
       .start_mask_i(rd_col_start_q),
@@ -192,7 +200,7 @@ module sf_sched_pick
       .idx_o       (rd_col_all_idx)
   );
   sf_ffs #(
-      .N(NumRdEntries)
+      .N(RdEntries)
   ) u_rd_row_old (
       .req_i       (rd_row_old),
       .start_mask_i(rd_row_start_q),
@@ -201,7 +209,7 @@ module sf_sched_pick
       .idx_o       (rd_row_old_idx)
   );
   sf_ffs #(
-      .N(NumRdEntries)
+      .N(RdEntries)
   ) u_rd_row_pri (
       .req_i       (rd_row_pri),
       .start_mask_i(rd_row_start_q),
@@ -210,7 +218,7 @@ module sf_sched_pick
       .idx_o       (rd_row_pri_idx)
   );
   sf_ffs #(
-      .N(NumRdEntries)
+      .N(RdEntries)
   ) u_rd_row_all (
       .req_i       (rd_row_all),
       .start_mask_i(rd_row_start_q),
@@ -219,7 +227,7 @@ module sf_sched_pick
       .idx_o       (rd_row_all_idx)
   );
   sf_ffs #(
-      .N(NumWrEntries)
+      .N(WrEntries)
   ) u_wr_col_pri (
       .req_i       (wr_col_pri),
       .start_mask_i(wr_col_start_q),
@@ -228,7 +236,7 @@ module sf_sched_pick
       .idx_o       (wr_col_pri_idx)
   );
   sf_ffs #(
-      .N(NumWrEntries)
+      .N(WrEntries)
   ) u_wr_col_all (
       .req_i       (wr_col_all),
       .start_mask_i(wr_col_start_q),
@@ -237,7 +245,7 @@ module sf_sched_pick
       .idx_o       (wr_col_all_idx)
   );
   sf_ffs #(
-      .N(NumWrEntries)
+      .N(WrEntries)
   ) u_wr_row_old (
       .req_i       (wr_row_old),
       .start_mask_i(wr_row_start_q),
@@ -246,7 +254,7 @@ module sf_sched_pick
       .idx_o       (wr_row_old_idx)
   );
   sf_ffs #(
-      .N(NumWrEntries)
+      .N(WrEntries)
   ) u_wr_row_pri (
       .req_i       (wr_row_pri),
       .start_mask_i(wr_row_start_q),
@@ -255,7 +263,7 @@ module sf_sched_pick
       .idx_o       (wr_row_pri_idx)
   );
   sf_ffs #(
-      .N(NumWrEntries)
+      .N(WrEntries)
   ) u_wr_row_all (
       .req_i       (wr_row_all),
       .start_mask_i(wr_row_start_q),
@@ -265,20 +273,20 @@ module sf_sched_pick
   );
 
   // Winners per side
-  logic                    rd_col_v;
-  logic [NumRdEntries-1:0] rd_col_oh;
-  logic [  RdIdxWidth-1:0] rd_col_idx;
-  logic                    wr_col_v;
-  logic [NumWrEntries-1:0] wr_col_oh;
-  logic [  WrIdxWidth-1:0] wr_col_idx;
-  logic                    rd_row_v;
-  logic                    rd_row_old_win;
-  logic [NumRdEntries-1:0] rd_row_oh;
-  logic [  RdIdxWidth-1:0] rd_row_idx;
-  logic                    wr_row_v;
-  logic                    wr_row_old_win;
-  logic [NumWrEntries-1:0] wr_row_oh;
-  logic [  WrIdxWidth-1:0] wr_row_idx;
+  logic                  rd_col_v;
+  logic [ RdEntries-1:0] rd_col_oh;
+  logic [RdFfsWidth-1:0] rd_col_idx;
+  logic                  wr_col_v;
+  logic [ WrEntries-1:0] wr_col_oh;
+  logic [WrFfsWidth-1:0] wr_col_idx;
+  logic                  rd_row_v;
+  logic                  rd_row_old_win;
+  logic [ RdEntries-1:0] rd_row_oh;
+  logic [RdFfsWidth-1:0] rd_row_idx;
+  logic                  wr_row_v;
+  logic                  wr_row_old_win;
+  logic [ WrEntries-1:0] wr_row_oh;
+  logic [WrFfsWidth-1:0] wr_row_idx;
 
   assign rd_col_v = rd_col_all_v;
   assign rd_col_oh = rd_col_pri_v ? rd_col_pri_oh : rd_col_all_oh;
@@ -289,11 +297,11 @@ module sf_sched_pick
   assign rd_row_v = rd_row_all_v;
   assign rd_row_old_win = rd_row_old_v;
   assign rd_row_oh = rd_row_old_v ? rd_row_old_oh : rd_row_pri_v ? rd_row_pri_oh : rd_row_all_oh;
-  assign rd_row_idx     = rd_row_old_v ? rd_row_old_idx : rd_row_pri_v ? rd_row_pri_idx : rd_row_all_idx;
+  assign rd_row_idx = rd_row_old_v ? rd_row_old_idx : rd_row_pri_v ? rd_row_pri_idx : rd_row_all_idx;
   assign wr_row_v = wr_row_all_v;
   assign wr_row_old_win = wr_row_old_v;
   assign wr_row_oh = wr_row_old_v ? wr_row_old_oh : wr_row_pri_v ? wr_row_pri_oh : wr_row_all_oh;
-  assign wr_row_idx     = wr_row_old_v ? wr_row_old_idx : wr_row_pri_v ? wr_row_pri_idx : wr_row_all_idx;
+  assign wr_row_idx = wr_row_old_v ? wr_row_old_idx : wr_row_pri_v ? wr_row_pri_idx : wr_row_all_idx;
 
   // Winning entry fields
   typedef struct packed {
@@ -301,30 +309,30 @@ module sf_sched_pick
     logic [SlotWidth-1:0] slot;
   } col_field_t;
 
-  typedef logic [NumRdEntries-1:0][$bits(col_field_t)-1:0] rd_col_bits_t;
-  typedef logic [NumWrEntries-1:0][$bits(col_field_t)-1:0] wr_col_bits_t;
-  typedef logic [NumRdEntries-1:0][DramAddrWidth-1:0] rd_addr_bits_t;
-  typedef logic [NumWrEntries-1:0][DramAddrWidth-1:0] wr_addr_bits_t;
+  typedef logic [RdEntries-1:0][$bits(col_field_t)-1:0] rd_col_bits_t;
+  typedef logic [WrEntries-1:0][$bits(col_field_t)-1:0] wr_col_bits_t;
+  typedef logic [RdEntries-1:0][DramAddrWidth-1:0] rd_addr_bits_t;
+  typedef logic [WrEntries-1:0][DramAddrWidth-1:0] wr_addr_bits_t;
 
-  col_field_t [NumRdEntries-1:0] rd_col_fields;
-  col_field_t [NumWrEntries-1:0] wr_col_fields;
-  col_field_t                    rd_col_field;
-  col_field_t                    wr_col_field;
-  dram_addr_t                    rd_row_addr;
-  dram_addr_t                    wr_row_addr;
+  col_field_t [RdEntries-1:0] rd_col_fields;
+  col_field_t [WrEntries-1:0] wr_col_fields;
+  col_field_t                 rd_col_field;
+  col_field_t                 wr_col_field;
+  dram_addr_t                 rd_row_addr;
+  dram_addr_t                 wr_row_addr;
 
-  for (genvar e = 0; e < NumRdEntries; e++) begin : g_rd_fields
+  for (genvar e = 0; e < RdEntries; e++) begin : g_rd_fields
     assign rd_col_fields[e].addr = rd_addr_i[e];
     assign rd_col_fields[e].slot = rd_slot_i[e];
   end
 
-  for (genvar e = 0; e < NumWrEntries; e++) begin : g_wr_fields
+  for (genvar e = 0; e < WrEntries; e++) begin : g_wr_fields
     assign wr_col_fields[e].addr = wr_addr_i[e];
     assign wr_col_fields[e].slot = wr_slot_i[e];
   end
 
   sf_onehot_select #(
-      .N    (NumRdEntries),
+      .N    (RdEntries),
       .Width($bits(col_field_t))
   ) u_rd_col_field (
       .onehot_i(rd_col_oh),
@@ -333,7 +341,7 @@ module sf_sched_pick
   );
 
   sf_onehot_select #(
-      .N    (NumWrEntries),
+      .N    (WrEntries),
       .Width($bits(col_field_t))
   ) u_wr_col_field (
       .onehot_i(wr_col_oh),
@@ -342,7 +350,7 @@ module sf_sched_pick
   );
 
   sf_onehot_select #(
-      .N    (NumRdEntries),
+      .N    (RdEntries),
       .Width(DramAddrWidth)
   ) u_rd_row_addr (
       .onehot_i(rd_row_oh),
@@ -351,7 +359,7 @@ module sf_sched_pick
   );
 
   sf_onehot_select #(
-      .N    (NumWrEntries),
+      .N    (WrEntries),
       .Width(DramAddrWidth)
   ) u_wr_row_addr (
       .onehot_i(wr_row_oh),
@@ -370,13 +378,13 @@ module sf_sched_pick
     col_d.write = write_mode_i;
     if (write_mode_i) begin
       col_d.valid   = wr_col_v;
-      col_d.idx     = SideIdxWidth'(wr_col_idx);
+      col_d.idx[WrFfsWidth-1:0] = wr_col_idx;
       col_d.addr    = wr_col_field.addr;
       col_slot_o    = wr_col_field.slot;
       col_other_hit = |(wr_col_oh & wr_other_hit_i);
     end else begin
       col_d.valid   = rd_col_v;
-      col_d.idx     = rd_col_idx;
+      col_d.idx[RdFfsWidth-1:0] = rd_col_idx;
       col_d.addr    = rd_col_field.addr;
       col_slot_o    = rd_col_field.slot;
       col_other_hit = |(rd_col_oh & rd_other_hit_i);
@@ -436,17 +444,17 @@ module sf_sched_pick
     bank_row.bank_level = 1'b1;
     bank_row.from_write = write_mode_i ? wr_row_v : !rd_row_v;
     if (bank_row.from_write) begin
-      bank_row.valid = wr_row_v;
-      bank_row.idx   = SideIdxWidth'(wr_row_idx);
-      addr           = wr_row_addr;
-      act            = |(wr_row_oh & wr_row_act_i);
-      bank_row_old   = wr_row_old_win;
+      bank_row.valid               = wr_row_v;
+      bank_row.idx[WrFfsWidth-1:0] = wr_row_idx;
+      addr                         = wr_row_addr;
+      act                          = |(wr_row_oh & wr_row_act_i);
+      bank_row_old                 = wr_row_old_win;
     end else begin
-      bank_row.valid = rd_row_v;
-      bank_row.idx   = rd_row_idx;
-      addr           = rd_row_addr;
-      act            = |(rd_row_oh & rd_row_act_i);
-      bank_row_old   = rd_row_old_win;
+      bank_row.valid               = rd_row_v;
+      bank_row.idx[RdFfsWidth-1:0] = rd_row_idx;
+      addr                         = rd_row_addr;
+      act                          = |(rd_row_oh & rd_row_act_i);
+      bank_row_old                 = rd_row_old_win;
     end
     bank_row.cmd.op   = act ? ROW_ACT : ROW_PRE;
     bank_row.cmd.rank = addr.rank;
@@ -499,41 +507,41 @@ module sf_sched_pick
   // The hazard state takes the column pick before a rank command of the same cycle can drop it,
   // which keeps that compare out of the loop. A dropped pick then only holds its bank, its
   // spacings and its entry back for two cycles.
-  assign rd_picked  = {NumRdEntries{col_d.valid && !write_mode_i}} & rd_col_oh;
-  assign wr_picked  = {NumWrEntries{col_d.valid && write_mode_i}} & wr_col_oh;
+  assign rd_picked  = {RdEntries{col_d.valid && !write_mode_i}} & rd_col_oh;
+  assign wr_picked  = {WrEntries{col_d.valid && write_mode_i}} & wr_col_oh;
 
   // ---------------------------------------------------------------------------
   // Rotating start points
   // ---------------------------------------------------------------------------
 
-  logic [NumRdEntries-1:0] rd_col_above;
-  logic [NumRdEntries-1:0] rd_row_above;
-  logic [NumWrEntries-1:0] wr_col_above;
-  logic [NumWrEntries-1:0] wr_row_above;
+  logic [RdEntries-1:0] rd_col_above;
+  logic [RdEntries-1:0] rd_row_above;
+  logic [WrEntries-1:0] wr_col_above;
+  logic [WrEntries-1:0] wr_row_above;
 
   sf_smear #(
-      .N(NumRdEntries)
+      .N(RdEntries)
   ) u_rd_col_above (
       .in_i   (rd_col_oh),
       .below_o(rd_col_above)
   );
 
   sf_smear #(
-      .N(NumRdEntries)
+      .N(RdEntries)
   ) u_rd_row_above (
       .in_i   (rd_row_oh),
       .below_o(rd_row_above)
   );
 
   sf_smear #(
-      .N(NumWrEntries)
+      .N(WrEntries)
   ) u_wr_col_above (
       .in_i   (wr_col_oh),
       .below_o(wr_col_above)
   );
 
   sf_smear #(
-      .N(NumWrEntries)
+      .N(WrEntries)
   ) u_wr_row_above (
       .in_i   (wr_row_oh),
       .below_o(wr_row_above)
@@ -561,10 +569,7 @@ module sf_sched_pick
     end
   end
 
-  `SF_ASSERT(ColOneHot,
-             $onehot0(
-                 write_mode_i ? {{(NumRdEntries - NumWrEntries) {1'b0}}, wr_col_oh} : rd_col_oh),
-             clk_i, rst_ni)
+  `SF_ASSERT(ColOneHot, write_mode_i ? $onehot0(wr_col_oh) : $onehot0(rd_col_oh), clk_i, rst_ni)
   `SF_COVER(RowForced, |rank_forced, clk_i, rst_ni)
   `SF_COVER(RowOverAge, bank_row.valid && bank_row_old, clk_i, rst_ni)
   `SF_COVER(RowFreshAct,

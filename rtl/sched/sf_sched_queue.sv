@@ -9,11 +9,11 @@ module sf_sched_queue
   import sf_pkg::*;
   import sf_sched_pkg::*;
 #(
-    parameter  int unsigned N          = NumRdEntries,
-    parameter  bit          IsWrite    = 1'b0,
-    parameter  int unsigned MaintN     = MaintRdDepth,
-    localparam int unsigned IdxWidth   = $clog2(N),
-    localparam int unsigned CountWidth = $clog2(N + 1)
+    parameter int unsigned N          = NumRdEntries,
+    parameter bit          IsWrite    = 1'b0,
+    parameter int unsigned MaintN     = MaintRdDepth,
+    parameter int unsigned IdxWidth   = $clog2(N),
+    parameter int unsigned CountWidth = $clog2(N + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,

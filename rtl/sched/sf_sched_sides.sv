@@ -7,8 +7,14 @@ module sf_sched_sides
   import sf_pkg::*;
   import sf_sched_pkg::*;
 #(
-    localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1),
-    localparam int unsigned WrCountWidth = $clog2(NumWrEntries + 1)
+    parameter  int unsigned ReadDepth       = ReadQueueDepth,
+    parameter  int unsigned WriteDepth      = WriteQueueDepth,
+    parameter  int unsigned MaintReadDepth  = MaintRdDepth,
+    parameter  int unsigned MaintWriteDepth = MaintWrDepth,
+    localparam int unsigned RdEntries       = ReadDepth + MaintReadDepth,
+    localparam int unsigned WrEntries       = WriteDepth + MaintWriteDepth,
+    localparam int unsigned RdCountWidth    = $clog2(NumRdEntries + 1),
+    localparam int unsigned WrCountWidth    = $clog2(NumWrEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -65,7 +71,7 @@ module sf_sched_sides
     input logic [NumFlatBanks-1:0] pre_ok_i,
 
     // Writes the current batch may pick
-    input logic [NumWrEntries-1:0] wr_open_i,
+    input logic [WrEntries-1:0] wr_open_i,
 
     // Write events in side index space
     output logic                  issue_wr_o,
@@ -75,16 +81,16 @@ module sf_sched_sides
     output logic                  retire_wr_o,
 
     // Read side
-    output logic       [NumRdEntries-1:0]                rd_col_ready_o,
-    output logic       [NumRdEntries-1:0]                rd_col_top_o,
-    output logic       [NumRdEntries-1:0]                rd_row_ready_o,
-    output logic       [NumRdEntries-1:0]                rd_row_top_o,
-    output logic       [NumRdEntries-1:0]                rd_row_over_o,
-    output logic       [NumRdEntries-1:0]                rd_row_act_o,
-    output logic       [NumRdEntries-1:0]                rd_other_hit_o,
-    output dram_addr_t [NumRdEntries-1:0]                rd_addr_o,
-    output logic       [NumRdEntries-1:0][SlotWidth-1:0] rd_slot_o,
-    output logic       [NumRdEntries-1:0]                rd_valid_o,
+    output logic       [   RdEntries-1:0]                rd_col_ready_o,
+    output logic       [   RdEntries-1:0]                rd_col_top_o,
+    output logic       [   RdEntries-1:0]                rd_row_ready_o,
+    output logic       [   RdEntries-1:0]                rd_row_top_o,
+    output logic       [   RdEntries-1:0]                rd_row_over_o,
+    output logic       [   RdEntries-1:0]                rd_row_act_o,
+    output logic       [   RdEntries-1:0]                rd_other_hit_o,
+    output dram_addr_t [   RdEntries-1:0]                rd_addr_o,
+    output logic       [   RdEntries-1:0][SlotWidth-1:0] rd_slot_o,
+    output logic       [   RdEntries-1:0]                rd_valid_o,
     output logic                                         rd_any_valid_o,
     output logic                                         rd_any_issued_o,
     output logic                                         rd_any_elig_o,
@@ -94,30 +100,30 @@ module sf_sched_sides
     output logic                                         rd_bank_idle_o,
 
     // Write side
-    output logic       [NumWrEntries-1:0]                wr_col_ready_o,
-    output logic       [NumWrEntries-1:0]                wr_col_top_o,
-    output logic       [NumWrEntries-1:0]                wr_row_ready_o,
-    output logic       [NumWrEntries-1:0]                wr_row_top_o,
-    output logic       [NumWrEntries-1:0]                wr_row_over_o,
-    output logic       [NumWrEntries-1:0]                wr_row_act_o,
-    output logic       [NumWrEntries-1:0]                wr_other_hit_o,
-    output dram_addr_t [NumWrEntries-1:0]                wr_addr_o,
-    output logic       [NumWrEntries-1:0][SlotWidth-1:0] wr_slot_o,
-    output logic       [NumWrEntries-1:0]                wr_valid_o,
+    output logic       [   WrEntries-1:0]                wr_col_ready_o,
+    output logic       [   WrEntries-1:0]                wr_col_top_o,
+    output logic       [   WrEntries-1:0]                wr_row_ready_o,
+    output logic       [   WrEntries-1:0]                wr_row_top_o,
+    output logic       [   WrEntries-1:0]                wr_row_over_o,
+    output logic       [   WrEntries-1:0]                wr_row_act_o,
+    output logic       [   WrEntries-1:0]                wr_other_hit_o,
+    output dram_addr_t [   WrEntries-1:0]                wr_addr_o,
+    output logic       [   WrEntries-1:0][SlotWidth-1:0] wr_slot_o,
+    output logic       [   WrEntries-1:0]                wr_valid_o,
     output logic                                         wr_any_valid_o,
     output logic                                         wr_any_issued_o,
     output logic                                         wr_any_elig_o,
     output logic                                         wr_host_aged_o,
     output logic                                         wr_maint_aged_o,
     output logic       [WrCountWidth-1:0]                wr_maint_count_o,
-    output logic       [NumWrEntries-1:0]                wr_pend_o,
+    output logic       [   WrEntries-1:0]                wr_pend_o,
     output logic       [WrCountWidth-1:0]                wr_pend_count_o,
     output logic       [    MaxRanks-1:0]                wr_rank_busy_o
 );
 
   logic                    rd_maint_aged;
   logic [RdCountWidth-1:0] rd_maint_count;
-  logic [NumRdEntries-1:0] rd_pend;
+  logic [   RdEntries-1:0] rd_pend;
   logic                    wr_bank_idle;
 
   // Retire and requeue in side index space
@@ -131,13 +137,13 @@ module sf_sched_sides
   assign retire_wr_o = wr_retire_valid_i;
   assign requeue_rd = col_requeue_valid_i && !col_requeue_i.write;
   assign requeue_wr_o = col_requeue_valid_i && col_requeue_i.write;
-  assign retire_rd_idx  = rd_retire_i.maint ? RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(rd_retire_i.idx)
+  assign retire_rd_idx  = rd_retire_i.maint ? RdIdxWidth'(ReadDepth) + RdIdxWidth'(rd_retire_i.idx)
                                             : RdIdxWidth'(rd_retire_i.idx);
-  assign retire_wr_idx  = wr_retire_i.maint ? WrIdxWidth'(WriteQueueDepth) + wr_retire_i.idx
+  assign retire_wr_idx  = wr_retire_i.maint ? WrIdxWidth'(WriteDepth) + wr_retire_i.idx
                                             : wr_retire_i.idx;
-  assign requeue_rd_idx = col_requeue_i.maint ? RdIdxWidth'(ReadQueueDepth) + RdIdxWidth'(col_requeue_i.idx)
+  assign requeue_rd_idx = col_requeue_i.maint ? RdIdxWidth'(ReadDepth) + RdIdxWidth'(col_requeue_i.idx)
                                               : RdIdxWidth'(col_requeue_i.idx);
-  assign requeue_wr_idx_o = col_requeue_i.maint ? WrIdxWidth'(WriteQueueDepth) + col_requeue_i.idx
+  assign requeue_wr_idx_o = col_requeue_i.maint ? WrIdxWidth'(WriteDepth) + col_requeue_i.idx
                                               : col_requeue_i.idx;
 
   logic act_event;
@@ -166,9 +172,11 @@ module sf_sched_sides
   logic [2:0]                 rd_lookup_issued;
 
   sf_sched_queue #(
-      .N      (NumRdEntries),
-      .IsWrite(1'b0),
-      .MaintN (MaintRdDepth)
+      .N         (RdEntries),
+      .IsWrite   (1'b0),
+      .MaintN    (MaintReadDepth),
+      .IdxWidth  (RdIdxWidth),
+      .CountWidth(RdCountWidth)
   ) u_rd_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -234,9 +242,11 @@ module sf_sched_sides
   // Write side
 
   sf_sched_queue #(
-      .N      (NumWrEntries),
-      .IsWrite(1'b1),
-      .MaintN (MaintWrDepth)
+      .N         (WrEntries),
+      .IsWrite   (1'b1),
+      .MaintN    (MaintWriteDepth),
+      .IdxWidth  (WrIdxWidth),
+      .CountWidth(WrCountWidth)
   ) u_wr_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

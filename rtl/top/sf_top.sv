@@ -14,7 +14,14 @@ module sf_top
   parameter int unsigned WriteBufferDepth  = WdbDepth,
   parameter int unsigned ReplayEntries     = ReplayDepth,
   parameter int unsigned AlignRecordDepth  = AlignDepth,
-  parameter int unsigned ErrorLogEntries   = ErrorLogDepth
+  parameter int unsigned ErrorLogEntries   = ErrorLogDepth,
+
+  // Scheduler depths per group. A host write takes the write entry of its buffer slot, so the
+  // scheduler's host write side is WriteBufferDepth deep.
+  parameter int unsigned SchedReadDepth       = ReadQueueDepth,
+  parameter int unsigned SchedMaintReadDepth  = MaintRdDepth,
+  parameter int unsigned SchedMaintWriteDepth = MaintWrDepth,
+  parameter int unsigned SchedStepDepth       = MaintDepth
 ) (
   input  logic                                                   clk_i,
   input  logic                                                   rst_ni,
@@ -372,7 +379,13 @@ module sf_top
       .refresh_req_o       (refresh_req[g])
     );
 
-    sf_sched u_sched (
+    sf_sched #(
+      .ReadDepth      (SchedReadDepth),
+      .WriteDepth     (WriteBufferDepth),
+      .MaintReadDepth (SchedMaintReadDepth),
+      .MaintWriteDepth(SchedMaintWriteDepth),
+      .StepDepth      (SchedStepDepth)
+    ) u_sched (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .enable_i            (host_cfg.enable),
