@@ -17,6 +17,8 @@ HEADER = re.compile(
 )
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 GATE = re.compile(r"^gate reset: (\d+) unknown control outputs$", re.MULTILINE)
+CELLS = re.compile(r"^\s*(?:Number of cells:\s+(\d+)|(\d+)\s+\S+\s+cells)$", re.MULTILINE)
+TESTS = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -72,6 +74,29 @@ def gate_unknowns(path):
     return int(found[0])
 
 
+def resources(path):
+    seconds, _, memory, _ = need(path).split()
+    return float(seconds) / 60, int(memory) / 1e6
+
+
+def top_figures(base, gate):
+    """The reduced sf_top: cells after synthesis, test_smoke on its netlist and the reset check."""
+    folder = base / "sf_top"
+    synth = folder / "synth" / "sf_top"
+    counts = CELLS.findall(need(synth / "stat.txt"))
+    if not counts:
+        raise ReportError(f"{synth / 'stat.txt'}: no cell count")
+    figures = {"cells": int(counts[-1][0] or counts[-1][1])}
+    figures["synth"] = resources(synth / "resources.txt")
+    figures["smoke"] = resources(folder / "smoke_resources.txt")
+    results = TESTS.findall(need(folder / "smoke.log"))
+    if not results:
+        raise ReportError(f"{folder / 'smoke.log'}: no test count")
+    figures["passed"] = int(results[-1][0]) > 0 and int(results[-1][1]) == 0
+    figures["gate"] = gate_unknowns(folder / "gate" / "gate_reset.log") if gate else None
+    return figures
+
+
 def unit_figures(base, unit, gate):
     folder = base / unit
     logs = folder / "logs" / "asap7" / unit / "base"
@@ -87,9 +112,7 @@ def unit_figures(base, unit, gate):
     figures["area"] = float(report["finish__design__instance__area__stdcell"])
     figures["util"] = 100 * float(report["finish__design__instance__utilization"])
     figures["drc"] = drc_count(logs / "5_2_route.log")
-    seconds, _, memory, _ = need(folder / "resources.txt").split()
-    figures["minutes"] = float(seconds) / 60
-    figures["memory"] = int(memory) / 1e6
+    figures["minutes"], figures["memory"] = resources(folder / "resources.txt")
     for corner in CORNERS:
         for delay in ("max", "min"):
             name = folder / "signoff" / f"{corner}_{delay}"
@@ -110,8 +133,12 @@ def main():
     base = Path(args.build)
     rows = []
     status = 0
+    top = None
     for unit in args.units:
         try:
+            if unit == "sf_top":
+                top = top_figures(base, unit in args.gate)
+                continue
             rows.append(unit_figures(base, unit, unit in args.gate))
         except (ReportError, KeyError, ValueError) as error:
             print(f"{unit}: FAIL, {error}")
@@ -149,6 +176,21 @@ def main():
             print(f"{row['unit']} gate-level reset: {row['gate']} unknown control outputs")
             clean = clean and row["gate"] == 0
         print(f"{row['unit']}: {'pass' if clean else 'FAIL'}")
+        if not clean:
+            status = 1
+
+    if top:
+        print(f"sf_top reduced: {top['cells']} cells after synthesis in "
+              f"{top['synth'][0]:.0f} min and {top['synth'][1]:.1f} GB")
+        print(f"sf_top reduced: test_smoke on the netlist {'passed' if top['passed'] else 'FAILED'}, "
+              f"build and run {top['smoke'][0]:.0f} min and {top['smoke'][1]:.1f} GB")
+        clean = top["passed"]
+        if top["gate"] is None:
+            print("sf_top reduced gate-level reset: not run")
+        else:
+            print(f"sf_top reduced gate-level reset: {top['gate']} unknown control outputs")
+            clean = clean and top["gate"] == 0
+        print(f"sf_top reduced: {'pass' if clean else 'FAIL'}")
         if not clean:
             status = 1
     return status

@@ -32,13 +32,16 @@ declare -A sizes=(
   [sf_ras_mark]=""
   [sf_ras_log]="Depth 8"
   [sf_ras_scrub]=""
+  [sf_sched]="ReadDepth 16 WriteDepth 8 MaintReadDepth 4 MaintWriteDepth 4 StepDepth 8"
+  [sf_top]="ReadTableDepth 8 AwFifoDepth 8 WriteBufferDepth 8 ReplayEntries 16 AlignRecordDepth 16
+    ErrorLogEntries 8 SchedReadDepth 16 SchedMaintReadDepth 4 SchedMaintWriteDepth 4 SchedStepDepth 8"
 )
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
 )
 all_units="sf_csr sf_ecc_dec sf_ecc_encoders sf_refresh sf_rebuild sf_issue sf_align sf_raim \
 sf_host_rd_port sf_host_wr_port sf_host_rd_group sf_host_wr_group sf_ras_bucket sf_ras_dev \
-sf_ras_mark sf_ras_log sf_ras_scrub"
+sf_ras_mark sf_ras_log sf_ras_scrub sf_sched sf_top"
 
 if [ "$#" -gt 0 ]; then
   units=("$@")
@@ -177,23 +180,46 @@ TCL
   ) || { echo "sign-off timing of $unit failed (see $dir/signoff.log)"; return 1; }
 }
 
+# The reduced sf_top is synthesized with make synth's recipe and not laid out. Its netlist runs
+# test_smoke in the top-level testbench, and like the pieces it goes through the reset check.
+run_top() {
+  local dir="$out/sf_top" params=""
+  mkdir -p "$dir"
+  read -r -a pairs <<< "${sizes[sf_top]//$'\n'/ }"
+  for ((i = 0; i < ${#pairs[@]}; i += 2)); do params+=" -G ${pairs[i]}=${pairs[i + 1]}"; done
+  SYNTH_VARIANT="sf_top sf_top$params" bash "$root/syn/run_synth.sh" "$dir/synth" \
+    > "$dir/synth.log" 2>&1 || { echo "synthesis of sf_top failed (see $dir/synth.log)"; return 1; }
+  [ -z "$target" ] || return 0
+  SF_TEST_TIMEOUT="${SF_TEST_TIMEOUT:-14400}" /usr/bin/time -f "%e s %M kB" \
+    -o "$dir/smoke_resources.txt" python3 "$root/syn/gate_smoke.py" "$dir/smoke" sf_top \
+    "$dir/synth/sf_top/sf_top.v" test_smoke > "$dir/smoke.log" 2>&1 \
+    || { echo "test_smoke on the sf_top netlist failed (see $dir/smoke.log)"; return 1; }
+}
+
 # Reset from X on the routed netlist, with the fake RAMs as their simulation models. Data
 # outputs, a RAM word or the payload beside a valid, may stay unknown until they are written.
 declare -A data_outputs=(
   [sf_csr]="init_rd_data_o"
   [sf_ecc_dec]="data_o"
   [sf_issue]="rd_retire_o wr_retire_o col_requeue_o player_retire_pos_o phy_wrdata_o"
+  [sf_ecc_encoders]="enc_out_data_o"
+  [sf_host_wr_group]="wdb_rd_data_o"
 )
 gate_units="${PNR_GATE-$all_units}"
 status=0
 for unit in "${units[@]}"; do
-  run_unit "$unit" || { status=1; continue; }
+  netlist="$out/$unit/results/asap7/$unit/base/6_final.v"
+  if [ "$unit" = sf_top ]; then
+    run_top || status=1
+    netlist="$out/sf_top/synth/sf_top/sf_top.v"
+  else
+    run_unit "$unit" || { status=1; continue; }
+  fi
   [ -z "$target" ] || continue
   if [[ " $gate_units " == *" $unit "* ]]; then
     # shellcheck disable=SC2086
-    python3 "$root/syn/gate_reset.py" "$out/$unit/results/asap7/$unit/base/6_final.v" \
-      "${tops[$unit]:-$unit}" \
-      "$out/$unit/gate" --data ${data_outputs[$unit]:-} > "$out/$unit/gate.log" 2>&1 \
+    python3 "$root/syn/gate_reset.py" "$netlist" "${tops[$unit]:-$unit}" "$out/$unit/gate" \
+      --data ${data_outputs[$unit]:-} > "$out/$unit/gate.log" 2>&1 \
       || { echo "gate-level reset check of $unit failed (see $out/$unit/gate.log)"; status=1; }
   fi
 done

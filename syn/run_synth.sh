@@ -25,6 +25,10 @@ variants=(
   "sf_rebuild sf_rebuild"
   "sf_csr sf_csr"
 )
+# SYNTH_VARIANT maps one variant alone and stops at its netlist (the reduced sf_top of make pnr)
+if [ -n "${SYNTH_VARIANT:-}" ]; then
+  variants=("$SYNTH_VARIANT")
+fi
 blackboxes="sf_host sf_csr sf_sched sf_refresh sf_issue sf_align sf_ecc sf_raim sf_ras sf_rebuild"
 
 # Slow-corner libraries unpacked outside the repository
@@ -86,6 +90,12 @@ for variant in "${variants[@]}"; do
   synth_variant $variant &
 done
 wait
+
+if [ -n "${SYNTH_VARIANT:-}" ]; then
+  name="${variants[0]%% *}"
+  [ -s "$out/$name/$name.v" ] || exit 1
+  exit 0
+fi
 
 # Glue of sf_top with the units as black boxes. Instance parameters are dropped and the two
 # decoder variants renamed, so the instances bind to the unit netlists.
