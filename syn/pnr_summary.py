@@ -75,8 +75,12 @@ def gate_unknowns(path):
 
 
 def resources(path):
-    seconds, _, memory, _ = need(path).split()
-    return float(seconds) / 60, int(memory) / 1e6
+    """Minutes and peak GB from the last line of /usr/bin/time, which follows any exit status."""
+    try:
+        seconds, _, memory, _ = need(path).splitlines()[-1].split()
+        return float(seconds) / 60, int(memory) / 1e6
+    except ValueError as error:
+        raise ReportError(f"{path}: no time and memory ({error})") from error
 
 
 def top_figures(base, gate):
