@@ -151,8 +151,14 @@ Not yet verified or measured
        DDR5 timing set; write-data lanes loaded while their enable is low,
        which the PHY never samples). They are faults a test can't reach,
        not proved equivalent. Rows 23 and 36 are proved equivalent by eqy.
-       Every other row is killed by its named run in the ``.ci/run`` of the
-       current tree. Rows 31 and 32 moved onto rewritten lines with their
+       Every other row was killed by its named run in the last ``.ci/run``.
+       Row 46 (a write-back met in the enqueue stage marked as issued) has
+       survived collide_24 since write batches stopped ending while one of
+       their write-backs is unpicked, because the read that met it can no
+       longer go out first. It is listed as a known survivor until an
+       equivalence proof or a test settles it. Of the scheduler's rows, 8
+       (waived), 13, 31, 32, 33, 46 and 47 were run again after that change
+       and the others not. Rows 31 and 32 moved onto rewritten lines with their
        operators when the step table was added (see the planted-fault
        table's notes).
    * - Place and route
