@@ -186,13 +186,14 @@ or a report is missing.
 Layout
 ======
 
-``make pnr`` takes units through the stock OpenROAD flow on ASAP7, from RTL
-to a routed and filled layout. The block is far above 40,000 cells, so every
-unit is its own flow run, and all runs share one config and
-``syn/sf_top.sdc``. ``PNR_UNIT`` lists the units (every unit in the size
-table below unless it is set), and each run writes to ``build/pnr/<unit>``.
-For example, ``make pnr PNR_UNIT=sf_csr NUM_CORES=3`` lays out the register
-block alone.
+``make pnr`` takes the block through the stock OpenROAD flow on ASAP7 piece
+by piece, from RTL to a routed and filled layout, and then synthesizes a
+reduced sf_top for a top-level test at gate level. The block is far above
+40,000 cells, so every piece is its own flow run, and all runs share one
+config and ``syn/sf_top.sdc``. ``PNR_UNIT`` lists the pieces (every piece
+in the size table below unless it is set), and each run writes to
+``build/pnr/<piece>``. For example, ``make pnr PNR_UNIT=sf_csr
+NUM_CORES=3`` lays out the register block alone.
 
 The config holds the settings below, and everything else is the platform's
 default.
@@ -206,45 +207,81 @@ Libraries             RVT NLDM, slow (``WC``) for mapping and repair, slow and
                       fast (``WC BC``) for timing
 Macros                fakeregfile 64x64 and 128x64, fakeram 256x64, halo 2 um
 Floorplan             45% core utilization, placement density 0.60
+Pins                  M4 and M6 horizontal, M5 and M7 vertical, one track
+                      apart
 Hold repair           to a margin of 20 ps (``HOLD_SLACK_MARGIN``)
-Unit sizes            top-level parameters (``VERILOG_TOP_PARAMS``) from the
+Piece sizes           top-level parameters (``VERILOG_TOP_PARAMS``) from the
                       size table in ``syn/run_pnr.sh``
 ===================== ==========================================================
 
-Unit sizes
-----------
+A piece that carries whole lines has far more pins than the platform's
+default places. sf_issue has 13,359, and with pins on M4 and M5 two tracks
+apart its die has room for 4,608, so the pins take every track of four
+layers. The four units routed before this setting (sf_csr, sf_rebuild,
+sf_ecc_dec and sf_refresh) placed their pins on M4 and M5 alone.
 
-The small units are laid out at full size. The larger ones are laid out
-with their queue, buffer and replay depths reduced, so that a run stays near
-or below 40,000 cells. The depths are parameters of sf_top and of each unit
-that uses them. Their defaults are the product's values, so the shipped
-build is unchanged, and only the layout's size table overrides them. sf_ecc
-has no depth to reduce, because its size is the five decoders of the data
-path, and it is laid out as the decoder of one channel (``sf_ecc_dec``).
+Pieces
+------
 
-============ ============================================== =============
-Unit         Size in the layout                             Cells after
-                                                            synthesis
-============ ============================================== =============
-sf_csr       full                                           7,558
-sf_rebuild   full                                           10,083
-sf_refresh   full                                           26,854
-sf_ecc_dec   one channel's decoder, ``Channel`` 0           25,483
-sf_issue     ``ReplayEntries`` 16 (64)                      36,542
-sf_align     ``RecordDepth`` 16 (64)                        27,457
-sf_raim      full, no depth to reduce                       not counted
-sf_ras       ``LogDepth`` 8 (32)                            104,512
-sf_host      ``ReadTableDepth`` 8 (128), ``AwFifoDepth`` 8  314,451
-             (64), ``ReturnBufferDepth`` 64 (128),
-             ``WriteBufferDepth`` 64 (64)
-sf_sched     not parameterized                              not built
-============ ============================================== =============
+The small units are laid out whole and at full size. The larger ones are
+laid out with their queue, buffer and replay depths reduced, and where the
+size is in the data path rather than in a depth, a unit is laid out by its
+own submodules. Every piece stays near or below 40,000 cells. The depths are
+parameters of sf_top and of each module that uses them. Their defaults are
+the product's values, so the shipped build is unchanged, and only the
+layout's size table overrides them.
+
+================ ========== ============================================ ===========
+Piece            Top module Size in the layout                           Cells after
+(``PNR_UNIT``)                                                           synthesis
+================ ========== ============================================ ===========
+sf_csr           sf_csr     full                                         7,558
+sf_rebuild       sf_rebuild full                                         10,083
+sf_refresh       sf_refresh full                                         26,854
+sf_ecc_dec       sf_ecc_dec decoder of channel 0, ``Channel`` 0          25,483
+sf_ecc_encoders  sf_ecc     five encoders, ``NumDecoders`` 0 (5)         25,391
+sf_issue         sf_issue   ``ReplayEntries`` 16 (64)                    36,543
+sf_align         sf_align   ``RecordDepth`` 16 (64)                      27,457
+sf_raim          sf_raim    full                                         58,938
+sf_host_rd_port  same       read path of one port, ``Depth`` 8 (128)     48,870
+sf_host_wr_port  same       write path of one port, ``Depth`` 8 (64)     23,950
+sf_host_rd_group same       return buffer of one group, full             not counted
+sf_host_wr_group same       write buffer of one group, ``Depth`` 8 (64)  12,413
+sf_ras_bucket    same       device buckets of one group                  28,046
+sf_ras_dev       same       device charge counts of one group            not counted
+sf_ras_mark      same       mark table                                   2,898
+sf_ras_log       same       error log, ``Depth`` 8 (32)                  3,981
+sf_ras_scrub     same       patrol and demand scrub                      9,085
+sf_sched         sf_sched   ``ReadDepth`` 16 (128), ``WriteDepth`` 8     not counted
+                            (64), ``MaintReadDepth`` 4 (32),
+                            ``MaintWriteDepth`` 4 (32), ``StepDepth`` 8
+                            (64)
+sf_top           sf_top     reduced, synthesized only (see below)        1,604,709
+================ ========== ============================================ ===========
 
 The product's values are in parentheses. The cell counts are those of the
 flow's synthesis step (``PNR_TARGET=synth``), which stops after mapping and
-gives the count in a few minutes. They are before placement, so buffers and
+gives the count in a few minutes, except for sf_raim, which is counted after
+buffering in ``make synth``. They are before placement, so buffers and
 hold cells add to them. sf_align keeps its 50 fakeregfile macros at 16
-records, because a tile is at least 64 words deep.
+records, because a tile is at least 64 words deep, and the same holds for the
+write buffer at 8 lines. sf_host_rd_port is above 40,000 cells at any depth,
+because its R output stage holds whole lines, so it is the one piece that
+would be split further, into its read table and its output stage. The count
+of sf_align is from an earlier tree, before the scheduler's depths became
+parameters.
+
+The pieces of sf_host, sf_ras and sf_ecc follow their module boundaries.
+sf_host is one read path per port (address decode, read table and R output
+stage), one write path per port (AW FIFO, W staging and B), and per group a
+return buffer and a write buffer with their slot lists and arbiters. sf_ras
+keeps its per-device state in two modules per group, the leaky buckets
+(``sf_ras_bucket``) and the charge counts (``sf_ras_dev``), beside the mark
+table of both groups, the error log and the two scrub engines. The encoder
+piece is sf_ecc with no decoder (``NumDecoders`` 0), which leaves the five
+encoders, their output register and the stripe meta pipeline. Each of these
+pieces has the same ports as in the block, so its timing uses the same port
+budgets as a whole unit.
 
 The depth parameters of sf_top are listed below with the units that take
 them.
@@ -267,7 +304,8 @@ them.
      - read return buffer of each group (sf_host)
    * - ``WriteBufferDepth``
      - ``WdbDepth``
-     - write data buffer of each group (sf_host)
+     - write data buffer of each group (sf_host) and the host write entries
+       of each scheduler (sf_sched)
    * - ``ReplayEntries``
      - ``ReplayDepth``
      - replay buffer (sf_issue)
@@ -277,13 +315,41 @@ them.
    * - ``ErrorLogEntries``
      - ``ErrorLogDepth``
      - error log (sf_ras)
+   * - ``SchedReadDepth``
+     - ``ReadQueueDepth``
+     - host read entries of each scheduler (sf_sched)
+   * - ``SchedMaintReadDepth``
+     - ``MaintRdDepth``
+     - maintenance read entries of each scheduler (sf_sched)
+   * - ``SchedMaintWriteDepth``
+     - ``MaintWrDepth``
+     - maintenance write entries of each scheduler (sf_sched)
+   * - ``SchedStepDepth``
+     - ``MaintDepth``
+     - maintenance step table of each scheduler (sf_sched)
 
 Index fields in the shared types keep their full width at a reduced depth,
 so the units still connect to each other, and a reduced unit uses only the
 low indices. The replay buffer, the aligner records and the error log wrap
-their pointers at the depth, which must be a power of two. The reduced
-sizes are built for layout only, and no test runs a reduced unit or a
-reduced sf_top.
+their pointers at the depth, which must be a power of two.
+
+Reduced sf_top
+--------------
+
+The last entry of the size table, ``sf_top``, is not laid out. It sets the
+depths of sf_top to the sizes of the pieces (``WriteBufferDepth`` 8 sets
+the scheduler's host write entries too) and is synthesized with the recipe
+of ``make synth`` in one Yosys run (``SYNTH_VARIANT`` of
+``syn/run_synth.sh``), flattened into one netlist. ``syn/gate_smoke.py``
+then builds the top-level testbench with that netlist in place of the RTL
+of sf_top and runs test_smoke. It gives the netlist the RTL's parameter
+names, which have no effect, so the testbench elaborates unchanged. Verilator does not
+accept the platform's cell models, which are built on primitive tables, so
+the script has Yosys write the cells from the functions in the RVT Liberty
+files, and the fake RAMs are our own models.
+The same script can put a routed piece in place of its module, with the
+rest of the block in RTL. The netlist also goes through the reset check
+below.
 
 Constraints
 -----------
@@ -413,25 +479,53 @@ request, 897 ps against the 850 ps that the two port budgets leave. The
 unit now registers its population and refresh settings on entry, which
 takes those paths off the ports.
 
+sf_issue at 16 replay entries (``NUM_CORES=4``, 36,543 cells after
+synthesis) failed in clock tree synthesis and was not routed. Once the tree
+was built, 6,664 endpoints missed hold at the slow corner by up to 247.2 ps,
+first the reset pins of the flops behind ``phy_row_o`` and the data inputs
+of those behind ``phy_col_o``. The hold repair stopped at its buffer limit
+after 10,120 buffers, with the write data register (``phy_wrdata_o``) still
+at -66.0 ps. The 80 ps by which the port budgets are shifted stands for the
+tree of the smallest unit, and the tree of sf_issue, with 7,126 flops and
+the replay RAM as sinks, reaches its leaves much later. The run took 81
+minutes up to the failure, with a peak of 1.1 GB. It is the first of the two
+attempts the piece is allowed, and the second, with port budgets that
+follow the tree of each piece, has not been run.
+
+Reduced sf_top at gate level
+----------------------------
+
+The reduced sf_top has 1,604,709 cells after mapping, of which 305 are fake
+RAM macros and 177,812 are flops. Its synthesis took 67 minutes and 7.4 GB
+in one Yosys run (``make pnr PNR_UNIT=sf_top``).
+
+Neither simulator got through its build of the netlist on the shared 24 GB
+machine. The Verilator front end had reached 14.7 GB two minutes into the
+testbench build, still growing and before any C++ was written, when it was
+stopped with about 1 GB of the machine left. Icarus, compiling the reset
+check, was killed by the kernel for want of memory at 13.0 GB. So test_smoke
+has not run on the netlist of the reduced sf_top, and the netlist has not
+been through the reset check. Both figures are lower bounds on what the
+builds need.
+
+The block can also run test_smoke with one piece as a netlist in place of
+its RTL. No piece of this round was routed, so the only such build that was
+started put the synthesized netlist of sf_issue at 16 replay entries into
+the full-size block. Its testbench build had not finished when these
+figures were taken, and no result is given for it.
+
 Not run
 -------
 
-* sf_issue and sf_align at their reduced sizes. Their sizes were
-  counted, but no layout of them was run.
-* sf_raim at full size, 58,938 cells after buffering in ``make synth``. It has no depth
-  to reduce, and its submodules other than the pipeline are combinational,
-  so it can't be taken as smaller clocked units.
-* sf_ras, 104,512 cells after synthesis with 8 error log entries. Its
-  size is in the per-device state (buckets and counts of 400 devices),
-  which holds 12,877 of its 16,609 flops. The device count is the product
-  of ranks, channels and devices, not a depth.
-* sf_host, 314,451 cells after synthesis at the reduced depths in the
-  size table, with 128 fakeregfile tiles in its two buffers per group. Its
-  size is in the line-wide registers of the four ports (the R output stages
-  and the staged W lines), which hold 41,388 of its 48,729 flops and do not
-  depend on a depth.
-* sf_sched. Its depths are package constants used throughout the
-  scheduler, and they are not parameters yet.
-* A reduced sf_top as one netlist at gate level. It needs a reduced
-  scheduler, and the linked block at full size has about 4.1 million cells,
-  far more than Icarus can simulate in useful time.
+* Every piece other than sf_issue was not laid out in this round of runs.
+  One large layout ran at a time on the shared machine, and sf_issue held
+  it for 81 minutes. The pieces below 15,000 cells (sf_host_rd_group,
+  sf_host_wr_group, sf_ras_log, sf_ras_scrub) were queued beside it and
+  did not start in this round.
+* sf_raim at full size, 58,938 cells after buffering in ``make synth``.
+  It has no depth to reduce, and its submodules other than the pipeline are
+  combinational, so it can't be taken as smaller clocked units. It is near
+  the 60,000 cells that take 18 GB in the flow.
+* The second attempt of sf_issue, described above.
+* The synthesis counts of sf_sched, sf_ras_dev and sf_host_rd_group at the
+  sizes in the table. They were started but had not finished.
