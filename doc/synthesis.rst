@@ -226,7 +226,7 @@ Pieces
 The small units are laid out whole and at full size. The larger ones are
 laid out with their queue, buffer and replay depths reduced, and where the
 size is in the data path rather than in a depth, a unit is laid out by its
-own submodules. Every piece stays near or below 40,000 cells. The depths are
+own submodules. Every piece but one stays near or below 40,000 cells. The depths are
 parameters of sf_top and of each module that uses them. Their defaults are
 the product's values, so the shipped build is unchanged, and only the
 layout's size table overrides them.
@@ -412,9 +412,13 @@ models of the fake RAMs (``syn/models``), so every flop and every RAM word
 starts at X. All inputs are held at zero, ``rst_ni`` is low for 8 cycles,
 and for the 32 cycles after it rises every control output must be 0 or 1.
 Data outputs may stay unknown, and ``syn/run_pnr.sh`` names them per unit:
-a RAM word (``init_rd_data_o`` of sf_csr), the corrected burst of the
-decoder (``data_o`` of sf_ecc_dec), or the payload beside a valid that is
-low after reset (the retire, requeue and write-data outputs of sf_issue).
+a RAM word (``init_rd_data_o`` of sf_csr, the buffer outputs of
+sf_host_rd_group and sf_host_wr_group), the corrected burst of the decoder
+(``data_o`` of sf_ecc_dec), the head entry of the error log (``head_o`` of
+sf_ras_log, valid while its count is not zero), or the payload beside a
+valid that is low after reset (the retire, requeue and write-data outputs of
+sf_issue, the encoded burst of sf_ecc_encoders and the staged line of
+sf_host_wr_port).
 
 The RAM models follow the macros' pins and Liberty timing. Read data is
 registered on the clock edge, a read of the word written on the same edge
