@@ -621,7 +621,9 @@ module sf_top
   );
 
   // Init-list player and rebuild
-  sf_rebuild u_rebuild (
+  sf_rebuild #(
+    .StepDepth(SchedStepDepth)
+  ) u_rebuild (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .enable_i           (host_cfg.enable),
