@@ -113,6 +113,7 @@ module tb_rebuild;
   // Lines between the watermark and the walk head, and the bucket cap in steps of the step table
   localparam int Window = 256;
   localparam int TokenCap = MaintDepth * 256;
+  localparam int StallCycles = TokenCap / 64 + 100;
 
   // Observation counters of each group
   function automatic longint obs(int g, int which);
@@ -498,9 +499,10 @@ module tb_rebuild;
     check(issued[0] == held + Window, "window full at the wrong line");
     sent = issued[0];
     blocked = obs(0, ObsWindow);
-    repeat (500) @(posedge clk);
+    // Long enough for SHARE 64 to fill the bucket from empty
+    repeat (StallCycles) @(posedge clk);
     check(issued[0] == sent && step_valid[0] == 1'b0, "steps sent with the window full");
-    check(obs(0, ObsWindow) - blocked >= 495, "window stall not counted");
+    check(obs(0, ObsWindow) - blocked >= StallCycles - 5, "window stall not counted");
     check(u_dut.g_walk[0].u_group.tokens_q == TokenCap, "token bucket not at its cap after the stall");
     check(issued[1] > sent + 100, "other group held back by the full window");
     $display("  window full at line %0d to %0d, %0d cycles counted as window stall",
