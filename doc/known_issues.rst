@@ -92,8 +92,17 @@ Not yet verified or measured
        test_rebuild_full walks the smallest specified population (2^22 lines
        per group, 2^14 rows per bank) in the same way. At the 0.085 lines per
        cycle per group its ``+FULL_ROW_BITS=4`` form made, the full run takes
-       about 80 million cycles, or more than a day. It runs in
-       ``make test-long`` and has not ended yet.
+       about 80 million cycles. One ``make test-long`` run, on the tree
+       before the step table of 128, ran it for 2 h 11 min of wall time and
+       39 minutes of CPU on a shared eight-core machine without reaching its
+       first progress report, 2 million cycles after the join, and was
+       stopped. Its walk rate was therefore not read from the run itself.
+       test_rebuild_boundaries simulates about 540 cycles per CPU second
+       under the same kind of traffic (76,897 cycles in 143 s), so at 0.085
+       lines per cycle per group the walk covers about 330,000 lines per
+       CPU hour over both groups, and the whole run needs about 41 CPU
+       hours. test_rebuild_boundaries is what covers the walk's boundaries
+       in its place.
    * - Row-hammer thresholds
      - test_row_hammer seeds 11 to 24 (suite) and 31 and 32
        (``make test-long``) cover the ends and the middle of the threshold
@@ -103,7 +112,17 @@ Not yet verified or measured
        (IMT and MMT 1) used to hang, because an urgent RFM closed the row its
        own ACT had opened before the column command, and it passes since a
        freshly opened row keeps its first column command. Seeds 31 and 32
-       have not ended a ``make test-long`` run yet.
+       (refresh windows of 8,191 refreshes) ran in one ``make test-long``
+       run for 2 h 14 min of wall time and about 37 minutes of CPU each on a
+       shared machine without ending, and were stopped. They have never
+       ended.
+   * - Whole walks with the hosts idle or reading
+     - test_pt3_walk_tail seeds 3 and 4 (``make test-long``) walk the
+       smallest specified population to its end with the hosts idle and
+       reading only. They ran in the same ``make test-long`` run for 2 h 14
+       min of wall time and about 37 minutes of CPU each without ending, and
+       were stopped. Seeds 1 and 2 in ``make test`` and test_ms2_last_writeback
+       cover the end of a walk at small populations.
    * - Formal proofs
      - ``make formal`` proves without a bound (abc pdr) that a maintenance
        write-back never enters the write queue after a host write to its
