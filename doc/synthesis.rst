@@ -513,10 +513,12 @@ been through the reset check. Both figures are lower bounds on what the
 builds need.
 
 The block can also run test_smoke with one piece as a netlist in place of
-its RTL. No piece of this round was routed, so the only such build that was
-started put the synthesized netlist of sf_issue at 16 replay entries into
-the full-size block. Its testbench build had not finished when these
-figures were taken, and no result is given for it.
+its RTL. No piece of this round was routed, so we put the synthesized
+netlist of sf_issue at 16 replay entries (``1_2_yosys.v`` of its flow run,
+36,543 cells) into the full-size block, with every other unit in RTL, and
+test_smoke passed on seed 1. The testbench build took 27 minutes and
+2.9 GB on the loaded machine, and the run 3 seconds. The same build with
+sf_ras_scrub was stopped unfinished, and no other piece was tried.
 
 Not run
 -------
