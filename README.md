@@ -99,11 +99,12 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 89 to 90% and 85% busy; at SHARE 64 0.2496 and 0.2500 lines per cycle against 0.2500 with the bus 70% busy (0.2513 and 0.2510 with the bus 73 to 74% busy when hosts read and write half and half), bus target missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +213.3 ps; every unit synthesized from the current RTL | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | four units routed clean and timed at both corners, see the layout table below; the others not laid out | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | four units routed clean and timed at both corners, see the layout table below; sf_issue at 16 replay entries failed hold repair in clock tree synthesis; the other pieces not laid out | `make pnr` |
 
-Layout of the units, each routed alone from one config and SDC with no open
-net and no DRC violation, slack in picoseconds at the slow and fast corners,
-measured by `make pnr` with `PNR_UNIT` set to the unit:
+Layout of the units and pieces, each run alone from one config and SDC by
+`make pnr` with `PNR_UNIT` set to the piece. The four routed units have no
+open net and no DRC violation. Slack is in picoseconds at the slow and fast
+corners.
 
 | Unit | Size | Cells | Setup slow / fast | Hold slow / fast | Routed netlist from X |
 |---|---|---|---|---|---|
@@ -111,11 +112,29 @@ measured by `make pnr` with `PNR_UNIT` set to the unit:
 | sf_rebuild | full | 11,648 | +152.9 / +532.9 | +45.1 / +18.5 | every output known after reset |
 | sf_refresh | full | 32,230 | +75.5 / +562.4 | +69.1 / +2.8 | every output known after reset |
 | sf_ecc_dec | one channel's decoder of sf_ecc | 27,461 | +752.4 / +1224.0 | +54.7 / +23.0 | every control output known after reset |
-| sf_issue, sf_align | reduced (`ReplayEntries` 16, `RecordDepth` 16) | not laid out | | | |
-| sf_raim, sf_ras, sf_host | above 40,000 cells at any depth | not laid out | | | |
-| sf_sched | depths not yet parameters | not laid out | | | |
+| sf_issue | `ReplayEntries` 16 | 36,543 after synthesis | not routed: clock tree synthesis stopped at the hold buffer limit (first of two attempts) | 6,664 endpoints down to -247.2 ps slow after the tree, -66.0 ps left after 10,120 hold buffers | not run on a routed netlist; the synthesized netlist leaves reset with every control output known in Icarus and passes test_smoke in the full-size block |
+| sf_ecc_encoders | the five encoders of sf_ecc (`NumDecoders` 0) | 25,391 after synthesis | not laid out | | |
+| sf_align | `RecordDepth` 16 | 27,457 after synthesis (earlier tree) | not laid out | | |
+| sf_raim | full | 58,938 after buffering in `make synth` | not laid out | | |
+| sf_host_rd_port | one port's read path, `Depth` 8 | 48,870 after synthesis | not laid out | | |
+| sf_host_wr_port | one port's write path, `Depth` 8 | 23,950 after synthesis | not laid out | | |
+| sf_host_rd_group | one group's return buffer, full | not counted | not laid out | | |
+| sf_host_wr_group | one group's write buffer, `Depth` 8 | 12,413 after synthesis | not laid out | | |
+| sf_ras_bucket | one group's device buckets | 28,046 after synthesis | not laid out | | |
+| sf_ras_dev | one group's device charge counts | not counted | not laid out | | |
+| sf_ras_mark | mark table | 2,898 after synthesis | not laid out | | |
+| sf_ras_log | error log, `Depth` 8 | 3,981 after synthesis | not laid out | | |
+| sf_ras_scrub | patrol and demand scrub | 9,085 after synthesis | not laid out | | |
+| sf_sched | 16 reads, 8 writes, 4 and 4 maintenance entries, 8 steps | not counted | not laid out | | |
+| sf_top | reduced to the pieces' depths, synthesized only | 1,604,709 after synthesis (67 min, 7.4 GB) | | | test_smoke and the reset check not run: the Verilator build was stopped at 14.7 GB and Icarus was killed at 13.0 GB on the shared machine |
 
-No synthesized sf_top, full or reduced, has run a top-level test at gate level.
+Cells of the pieces not laid out are those of the flow's synthesis step
+(`make pnr PNR_TARGET=synth`). The reduced sf_top (1,604,709 cells) was
+synthesized, but neither its Verilator build nor its Icarus build fitted in
+the memory left on a shared 24 GB machine, so no top-level test and no reset
+check has run on it at gate level. With the synthesized (not routed) netlist
+of sf_issue at 16 replay entries in place of its RTL and every other unit in
+RTL, test_smoke passed on seed 1 (`syn/gate_smoke.py`).
 
 | Check | Result |
 |---|---|
