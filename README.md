@@ -94,7 +94,7 @@ parameter set.
 | Degraded throughput against healthy, saturated reads | within 2% | 103.1% (garbage channel killed), 102.7% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
-| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.942% of 100,000 through the ports (seed 91, 58 misses listed); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.979% of 100,000 through the ports (seed 91, 21 misses listed, measured on the tree before the step table of 128 and the host return queue, whose read path is the same); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 89 to 90% and 85% busy; at SHARE 64 0.2496 and 0.2500 lines per cycle against 0.2500 with the bus 70% busy (0.2513 and 0.2510 with the bus 73 to 74% busy when hosts read and write half and half), bus target missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
@@ -143,7 +143,9 @@ RTL, test_smoke passed on seed 1 (`syn/gate_smoke.py`).
 | `make test` | every unit bench passes (dimm 57, ecc 8, host 4, issue 16, rebuild 1, regs 16 and sched 27 runs); 135 of 138 top-level runs passed in the last full run, and the three that failed are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_random_closed_page seed 1); since then test_random_closed_page has six more seeds and all nine pass, and the full suite has not been run again |
 | `make mutants` | the whole table of 43 rows: 39 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers; rows 45 to 57 bring back the faults of rows that had left the table |
 | coverage (in `make ci`) | 99.0% of lines, 98.0% of branches and 112 of 112 cover points over every bench and the top-level suite |
-| `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass |
+| `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
+| `make beyond-design` | passes, 99.979% flagged; the 100,000 trials took 998 s of wall time and 230 s of CPU on a shared machine |
+| `make test-long` | not ended: one run on the tree before the step table of 128 was stopped after 2 h 14 min of wall time, with none of its five runs ended (see the Known issues) |
 | `make formal` | maintenance write-back dirty check proved without a bound, also while a write-back waits in the step table for its batch (4 table entries, 2 maintenance read and 2 write entries); replay buffer proved without a bound to neither drop nor duplicate a command (depth 4); decoder check of depth 5 passes for one failed device and for two marked devices; the SVA forms pass in Verilator |
 
 ## Running
@@ -167,7 +169,7 @@ Prerequisites:
 | `make coverage` | line, branch and cover-point coverage of the unit benches and the top-level suite |
 | `make model` | Murphi models of alert replay and the rebuild watermark |
 | `make formal` | SymbiYosys proof of the maintenance dirty check and bounded check of the channel decoder, with the same properties as SVA in Verilator |
-| `make test-long` | the full rebuild walk of the smallest population (about 80 million cycles, more than a day) and the two longest row-hammer seeds |
+| `make test-long` | the full rebuild walk of the smallest population (about 80 million cycles), the two longest row-hammer seeds and the whole walks of test_pt3_walk_tail |
 | `make beyond-design` | 100,000 beyond-design trials through the AXI ports |
 | `make synth` | every unit synthesized on ASAP7, then linked and timed as one block at the slow corner |
 | `make pnr` | place and route with the stock OpenROAD flow, unit by unit from one config and SDC (`PNR_UNIT` selects the units, `PNR_GATE` those whose routed netlist gets the reset check in Icarus) |
@@ -200,9 +202,9 @@ scheduler's step table and the tests added with it, and has not been
 repeated on the current tree.
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
-hand. The full rebuild walk takes about 80 million cycles, more than a day,
-and the 100,000 trials through the ports take five times as long as the
-20,000 of test_beyond_design that the suite runs.
+hand. The full rebuild walk takes about 80 million cycles, about 41 hours of
+one core, and the 100,000 trials through the ports take five times as long
+as the 20,000 of test_beyond_design that the suite runs.
 
 ## Layout
 
