@@ -94,7 +94,7 @@ parameter set.
 | Degraded throughput against healthy, saturated reads | within 2% | 103.1% (garbage channel killed), 102.7% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
-| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.979% of 100,000 through the ports (seed 91, 21 misses listed, measured on the tree before the step table of 128 and the host return queue, whose read path is the same); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.979% of 100,000 through the ports (seed 91, 21 misses listed, measured on the tree before the step table of 128 and the host return queue; the decode path is unchanged since); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 89 to 90% and 85% busy; at SHARE 64 0.2496 and 0.2500 lines per cycle against 0.2500 with the bus 70% busy (0.2513 and 0.2510 with the bus 73 to 74% busy when hosts read and write half and half), bus target missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
