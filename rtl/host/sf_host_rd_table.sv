@@ -511,7 +511,9 @@ module sf_host_rd_table
   end
 
   // Return queue, kept in push order. A line may leave when no older entry has its ID, and each
-  // group takes the oldest such line of its own. An error read leaves only from the head.
+  // group takes the oldest such line of its own. An error read leaves only from the head. Once a
+  // line has left from behind the head, only the head is offered until it leaves, so a steady
+  // stream of one group can't hold a line of the other group back for good.
   logic         [QueueDepth-1:0]                    queue_valid;
   logic         [QueueDepth-1:0]                    queue_free;
   logic         [ NumGroups-1:0][   QueueDepth-1:0] queue_group;
@@ -519,6 +521,7 @@ module sf_host_rd_table
   logic         [ NumGroups-1:0][QueuePosWidth-1:0] group_pos;
   logic         [QueueDepth-1:0]                    remove;
   queue_entry_t                                     new_entry;
+  logic                                             head_passed_q;
 
   always_comb begin
     for (int unsigned q = 0; q < QueueDepth; q++) begin
@@ -532,7 +535,8 @@ module sf_host_rd_table
     end
     for (int unsigned g = 0; g < NumGroups; g++) begin
       for (int unsigned q = 0; q < QueueDepth; q++) begin
-        queue_group[g][q] = queue_free[q] && (queue_q[q].cand.group == (g != 0));
+        queue_group[g][q] = queue_free[q] && (queue_q[q].cand.group == (g != 0))
+                          && (q == 0 || !head_passed_q);
       end
       group_first[g] = queue_group[g] & ~(queue_group[g] - 1'b1);
       group_pos[g]   = '0;
@@ -616,9 +620,15 @@ module sf_host_rd_table
     if (!rst_ni) begin
       queue_q       <= '0;
       queue_count_q <= '0;
+      head_passed_q <= 1'b0;
     end else begin
       queue_q       <= queue_d;
       queue_count_q <= queue_count_d;
+      if (remove[0] || !queue_valid[0]) begin
+        head_passed_q <= 1'b0;
+      end else if (removed) begin
+        head_passed_q <= 1'b1;
+      end
     end
   end
 
@@ -672,6 +682,8 @@ module sf_host_rd_table
   `SF_ASSERT(DispatchTailUnique, $onehot0(dtail_hit), clk_i, rst_ni)
   `SF_ASSERT(ReturnTailUnique, $onehot0(rtail_hit), clk_i, rst_ni)
   `SF_ASSERT_NEVER(MoveWithoutCandidate, |(move_i & ~cand_valid_o), clk_i, rst_ni)
+  `SF_ASSERT_NEVER(HeadPassedTwice, head_passed_q && removed && !remove[0], clk_i, rst_ni)
+  `SF_COVER(HeadPassed, head_passed_q, clk_i, rst_ni)
   `SF_ASSERT_NEVER(MoveErrWithoutHead, move_err_i && !head_err_o, clk_i, rst_ni)
   `SF_ASSERT(OneMovePerCycle, $onehot0({move_i, move_err_i}), clk_i, rst_ni)
   `SF_ASSERT_NEVER(PushOnFull, push && !queue_room, clk_i, rst_ni)

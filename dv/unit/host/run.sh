@@ -38,6 +38,24 @@ for seed in 1 2 3 4; do
   fi
   grep 'beats/cycle\|lines checked' "$log"
 done
+# A line of one group behind a steady stream of the other
+if [ -z "${RUN_ONLY:-}" ] || [ "$RUN_ONLY" = host_return_bound ]; then
+  selected=$((selected + 1))
+  log="$build/return.log"
+  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb_host_return \
+      -Mdir "$build/obj_return" -f "$SF_ROOT/rtl/common/common.f" -f "$SF_ROOT/rtl/host/host.f" \
+      "$SF_ROOT/dv/unit/host/tb_host_return.sv" > "$build/build_return.log" 2>&1 \
+      && "$build/obj_return/Vtb_host_return" > "$log" 2>&1 && grep -q '^PASS' "$log"; then
+    echo "PASS host_return_bound"
+    passed=$((passed + 1))
+  else
+    grep -m 10 'ERROR\|Error\|FAIL' "$log" "$build/build_return.log" 2> /dev/null
+    echo "FAIL host_return_bound"
+    failed=$((failed + 1))
+  fi
+  grep 'ID 1 read' "$log" 2> /dev/null
+fi
+
 if [ -n "${RUN_ONLY:-}" ] && [ "$selected" -eq 0 ]; then
   echo "FAIL $RUN_ONLY: no such run"
   failed=1
