@@ -511,6 +511,48 @@ and the partition of the block for layout.
      - ``make pnr`` of every named piece (the layout table in the README
        lists which ran)
 
+Review of the host return queue
+===============================
+
+One reviewer, with the requirements, the plan and the specification of the
+change, checked the port's return queue of three lines, in which each group
+is offered the oldest line of its own with no older line of its ID, so lines
+of different IDs pass each other on R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - RQ-1
+     - Port 0 streams ID 2 reads of group 0 lines and sends one ID 1 read of
+       a group 1 line. The ID 1 line reaches the head, but in every cycle
+       the port has room group 0 grants it a newer line, and the port then
+       drops its group 1 request. The queue refills before the next credit,
+       so the ID 1 line never leaves, and every later ID 1 read waits behind
+       it. In a bench the line was still queued after 20,000 cycles.
+     - critical
+     - Once a line has left from behind the head, only the head is offered
+       until it leaves, so the head is passed at most once.
+     - host_unit ``host_return_bound`` (fails on the queue without the fix,
+       the line is on R 30 cycles after its AR with it), the
+       ``HeadPassedTwice`` assertion, test_random_closed_page
+   * - RQ-2
+     - The interface specification said a read holds its return slot until
+       its line has gone out on R, but the slot is freed when the line is
+       read out into the port's output stage. A verifier counting slots from
+       the specification expects a port held at its cap with ``rready`` low
+       to hold 80 reads, and sees up to three more per group.
+     - minor
+     - The specification now says the slot is held until the read-out into
+       the output stage of up to three lines, outside the slot count.
+     - None run. test_rb4_rready_low holds ``rready`` low but does not count
+       reads against the cap plus three.
+
 Found by model checking
 =======================
 

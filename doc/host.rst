@@ -92,6 +92,16 @@ round robin over the ports, into the landing register of the port, which
 frees the slot. A port lands one line per cycle, so a port that group 0
 reads out drops its request to group 1 in that cycle.
 
+A line that passes the queue head could otherwise do so again and again: with
+one port streaming reads of group 0 and a lone read of group 1 at the head,
+group 0 wins every cycle in which the port has room, and the group 1 line
+never leaves. So once a line has left from behind the head, the port offers
+only the head until it leaves. The head is passed at most once and then waits
+for one round of its group's arbiter. The host bench's ``host_return_bound``
+run streams one port's reads to group 0 with one read to group 1 among them,
+and fails unless the group 1 line is on R within 100 cycles of its AR (it
+takes 30) while the stream keeps R busy.
+
 We ask both groups because the read-out rate of a group (one line per cycle)
 equals the R rate of its four ports (half a line per cycle each), so at full
 load no read-out cycle can be lost. With one queue head per port, a port whose

@@ -149,8 +149,9 @@ Flow control and limits
 * Any ready may be low in any cycle. ``rready`` and ``bready`` low stall only
   the port that drives them.
 * Each group has 128 read return slots. A read holds a slot of its group
-  from the time it leaves the port's read table until its line has gone out
-  on R. Port n has a reserved floor of ``HOST_FLOOR.PORTn`` slots and a cap
+  from the time it leaves the port's read table until its line is read out
+  of the return buffer into the port's R output stage, which holds up to
+  three lines outside the slot count. Port n has a reserved floor of ``HOST_FLOOR.PORTn`` slots and a cap
   of ``HOST_CAP.PORTn`` slots in each group, and the slots not reserved by
   any floor form a shared pool. A port takes a slot while it holds fewer
   than its floor, or while it holds fewer than its cap and a pooled slot is
