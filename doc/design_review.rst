@@ -226,7 +226,7 @@ specification.
      - test_second_stuck_alert, model issue_pipe
 
 Review of the read-retirement change
-===================================
+====================================
 
 A later change lets reads and every other command except WR retire after the
 shorter CA-parity window (``ca_window``) instead of ``alert_window``, to bring

@@ -804,20 +804,21 @@ the coverage database.
 Status
 ======
 
-The test lists hold 87 top-level tests, run 144 times on fixed seeds. Every
+The test lists hold 87 top-level tests, run 150 times on fixed seeds. Every
 test that fails is listed with its reason in the known issues, and the
 unit benches under ``make test`` are:
 
-=========== ======= ================================================
-Bench       Tests   Notes
-=========== ======= ================================================
-ecc_unit    8       includes the 400,000 beyond-design trials
-sched_unit  27      includes random legal timing sets
-host_unit   4
-issue_unit  16
-regs_unit   16      includes join_handshake and player_rewind
-dimm_unit   57
-=========== ======= ================================================
+============ ======= ================================================
+Bench        Tests   Notes
+============ ======= ================================================
+ecc_unit     8       includes the 400,000 beyond-design trials
+sched_unit   27      includes random legal timing sets
+host_unit    5       four random seeds and ``host_return_bound``
+rebuild_unit 1       includes the window wrap at 256 and its stall
+issue_unit   16
+regs_unit    16      includes join_handshake and player_rewind
+dimm_unit    57
+============ ======= ================================================
 
 The rebuild, row-hammer, random-parameter and beyond-design tests run through
 the ports. Earlier drafts of this plan used other names for five of the
