@@ -13,6 +13,9 @@ GROUP = 1
 SEED = 20261220
 NUM_CH = m.NUM_CHANNELS
 MDB_DEPTH = 24
+# Slot field of the read tag (SlotWidth in sf_pkg), which holds a maintenance line and its poison flag
+SLOT_WIDTH = 8
+META_WIDTH = SLOT_WIDTH + 3 + 42
 
 RSC = reedsolo.RSCodec(2, nsize=255, fcr=1, prim=0x11D, generator=2, c_exp=8)
 
@@ -40,7 +43,7 @@ def pack_marks(marks):
 
 
 def pack_meta(tag_maint, tag_kind, tag_slot, addr, erase_mask, missing_mask):
-    tag = (tag_maint << 9) | (tag_kind << 7) | tag_slot
+    tag = (tag_maint << (SLOT_WIDTH + 2)) | (tag_kind << SLOT_WIDTH) | tag_slot
     return (tag << 42) | (m.addr_bits(addr) << 10) | (erase_mask << 5) | missing_mask
 
 
@@ -607,8 +610,8 @@ def main():
 
         maint, kind, slot = case.tag
         meta = pack_meta(maint, kind, slot, case.addr, case.erase, case.missing)
-        dec_stim.append(hexline((pack_marks(case.marks) << 3252) | (meta << 3200) |
-                                pack_bursts(case.bursts), 3452))
+        dec_stim.append(hexline((pack_marks(case.marks) << (3200 + META_WIDTH)) | (meta << 3200) |
+                                pack_bursts(case.bursts), 3400 + META_WIDTH))
         status = 0
         syn = 0
         for ch in range(NUM_CH):
