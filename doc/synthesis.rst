@@ -73,8 +73,12 @@ path is exact. We estimate that this needs about 18 GB and have not run it.
 Results
 =======
 
-The figures come from one ``make synth`` run of the current tree, in which
-every unit and the glue were synthesized from their current RTL.
+The figures come from one ``make synth`` run (88.6 minutes of wall time and
+7.0 GB at its peak on a shared eight-core machine) of the tree with the step
+table of 128, the walk window of 256 lines and the scheduler's depth
+parameters. The host's return queue of three lines and its head bound came
+after that run, so sf_host was synthesized from the RTL before them, and its
+new return pick has not been timed.
 
 Cells and area are counted after buffering. The own-path columns come from
 the unit runs, the block columns from the linked block, where each unit is
@@ -84,24 +88,24 @@ the path group of the paths that end in it.
 Unit         Inst Cells     Logic (um2) Macros Own WNS   Own TNS       Block WNS  Block
                                                 (ps)      (ps)          (ps)       failing
 ============ ==== ========= =========== ====== ========= ============= ========== =========
-sf_sched     2    1,421,362 161,920     32     213       0             met        0
+sf_sched     2    1,468,342 167,786     32     241       0             met        0
 sf_host      1    962,862   120,284     128    816       0             met        0
-sf_ecc_g0    1    193,233   25,166      0      996       0             met        0
-sf_ecc_g1    1    193,235   25,166      0      996       0             met        0
-sf_ras       1    191,791   23,273      0      713       0             met        0
+sf_ecc_g0    1    193,246   25,168      0      996       0             met        0
+sf_ecc_g1    1    193,248   25,168      0      996       0             met        0
+sf_ras       1    191,802   23,275      0      713       0             met        0
 sf_refresh   2    37,494    4,622       5      1,013     0             121        0
-sf_raim      2    58,939    8,287       0      1,844     0             met        0
-sf_issue     2    74,872    9,328       1      1,301     0             met        0
-sf_align     2    78,285    10,895      50     1,345     0             met        0
-sf_rebuild   1    12,847    1,602       0      1,021     0             met        0
+sf_raim      2    58,953    8,289       0      1,844     0             met        0
+sf_issue     2    75,079    9,354       1      1,301     0             met        0
+sf_align     2    78,675    10,951      50     1,345     0             met        0
+sf_rebuild   1    19,419    2,421       0      1,037     0             met        0
 sf_csr       1    10,523    1,328       1      1,261     0             met        0
 sf_top glue  1    503       62          0                              met        0
 ============ ==== ========= =========== ====== ========= ============= ========== =========
 
-The block has 4,906,898 cells, 0.59 mm2 of logic and 305 macros with
-0.07 mm2. The linked run gives a worst slack of +121.2 ps and no failing
+The block has 5,008,689 cells, 0.60 mm2 of logic and 305 macros with
+0.08 mm2. The linked run gives a worst slack of +121.2 ps and no failing
 endpoint, and with the scheduler's own paths added the worst slack is still
-+121.2 ps, because the scheduler's own worst path has +213.3 ps. So the
++121.2 ps, because the scheduler's own worst path has +241.3 ps. So the
 block meets 400 MHz at the slow corner before placement. The worst paths of
 the block run from ``phy_alert_i`` through the issue stage's alert logic
 into the refresh unit, where the 800 ps input budget takes a third of the
@@ -113,8 +117,10 @@ decoded into registered masks, and each candidate looks its own bank up in
 them (see the Scheduler and refresh specification). With that change the
 scheduler's own worst slack went from +60.4 ps to +217.6 ps, measured by two
 ``make synth`` runs on the trees before and after it, and its cell count grew
-by 200,000, the cost of the mask lookups. The maintenance step table that
-came after it leaves the scheduler at +213.3 ps.
+by 200,000, the cost of the mask lookups. The maintenance step table of 64
+left the scheduler at +213.3 ps, and the table of 128 with its write-back
+rules at +241.3 ps, with 47,000 more cells per scheduler, most of them in
+``sf_sched_maint``.
 
 Cells per submodule
 -------------------
@@ -126,18 +132,18 @@ own submodules.
 ================= ==== ========= ================= ==== =========
 sf_sched          Inst Cells     sf_host           Inst Cells
 ================= ==== ========= ================= ==== =========
-sf_sched_queue    2    820,606   sf_host_rd_table  4    394,689
-sf_sched_hazard   1    203,338   sf_host_rd_out    4    158,072
-sf_sched_bank     1    102,100   sf_fifo           8    79,220
-sf_sched_maint    1    28,094    sf_host_wr_port   4    67,940
-sf_sched_enq      1    20,814    sf_smear          70   34,750
-sf_smear          34   19,254    sf_map            8    28,811
-sf_ffs            15   13,238    sf_host_wr_group  2    25,004
-sf_onehot_select  4    12,070    sf_ffs            26   20,316
-sf_sched_pick     1    7,543     sf_host_rd_group  2    18,422
-sf_fifo           1    7,231     sf_host_pick      18   6,276
-sf_sched_mode     1    2,376     sf_host_free      8    5,014
-sf_sched          1    1,939     sf_onehot_enc     8    1,496
+sf_sched_queue    2    822,040   sf_host_rd_table  4    394,689
+sf_sched_hazard   1    205,196   sf_host_rd_out    4    158,072
+sf_sched_bank     1    102,089   sf_fifo           8    79,220
+sf_sched_maint    1    57,577    sf_host_wr_port   4    67,940
+sf_sched_enq      1    20,816    sf_smear          70   34,750
+sf_smear          34   20,906    sf_map            8    28,811
+sf_ffs            15   14,262    sf_host_wr_group  2    25,004
+sf_onehot_select  4    12,240    sf_ffs            26   20,316
+sf_sched_pick     1    7,550     sf_host_rd_group  2    18,422
+sf_fifo           1    15,007    sf_host_pick      18   6,276
+sf_sched_mode     1    2,419     sf_host_free      8    5,014
+sf_sched          1    2,197     sf_onehot_enc     8    1,496
 others            5    1,525     others            9    436
 ================= ==== ========= ================= ==== =========
 

@@ -98,7 +98,7 @@ parameter set.
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 89 to 90% and 85% busy; at SHARE 64 0.2496 and 0.2500 lines per cycle against 0.2500 with the bus 70% busy (0.2513 and 0.2510 with the bus 73 to 74% busy when hosts read and write half and half), bus target missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
-| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +213.3 ps; every unit synthesized from the current RTL | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines, which is not timed | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | four units routed clean and timed at both corners, see the layout table below; sf_issue at 16 replay entries failed hold repair in clock tree synthesis; the other pieces not laid out | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
