@@ -209,6 +209,17 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - test_rebuild_share_mix
      - SHARE 64 walks 0.2513 and 0.2510 against 0.2500 with the bus 73% to
        74% busy, against 80% (see above).
+   * - test_demand_before_patrol seed 134
+     - With the step table of 128, patrol at INTERVAL 1 makes about 0.27
+       steps per cycle per group (1,127 steps in 4,096 cycles with
+       ``+sched_stats``, the table full in 16% of the cycles), about twice
+       the rate of the table of 64. Patrol then passes the test's written
+       region inside the 2,000-cycle limit and reads lines never written as
+       UE, which floods the error log, and the demand scrubs of the four host
+       lines per group are not all written back within the limit. Whether
+       the demand steps wait behind patrol for table entries, or the region
+       of the test is only too small for the faster patrol, has not been
+       found.
    * - test_ms2_last_writeback seed 142
      - With the hosts reading only, no host RD issues in either group
        between the walk's last write-back and its write-CRC alert, which
