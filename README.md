@@ -87,11 +87,11 @@ parameter set.
 |---|---|---|---|
 | Sequential single-ID read stream, data-bus use per group | at least 85% | 94.2% and 94.2% | `make test` (test_dr2_same_id) |
 | Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.5%, 100.0% and 89.6% | `make test` (test_seq_throughput) |
-| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.8% to 87.7%, 88.8% to 89.5% and 87.0% to 91.0% over three seeds each | `make test` (test_random_closed_page) |
+| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.9% to 87.9%, 88.6% to 89.2% and 87.4% to 89.7% over three seeds each | `make test` (test_random_closed_page) |
 | Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 95.7%, 96.8% and 96.0% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
 | The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.880, with the walk at 0.2500 and 0.2500 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
-| Degraded throughput against healthy, saturated reads | within 2% | 103.1% (garbage channel killed), 102.7% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| Degraded throughput against healthy, saturated reads | within 2% | 105.9% (garbage channel killed), 107.5% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
 | Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.979% of 100,000 through the ports (seed 91, 21 misses listed, measured on the tree before the step table of 128 and the host return queue; the decode path is unchanged since); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
