@@ -72,8 +72,8 @@ at 400 MHz on ASAP7 for DDR5-6400.
   command lists.
 
 The Known issues document lists what misses its target or is not yet
-measured, among them the rebuild share at 50% and the layout of the larger
-units.
+measured, among them the data-bus use beside a rebuild at a 50% share and
+the layout of the larger units.
 
 ## Measured results
 
@@ -97,7 +97,7 @@ parameter set.
 | Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.979% of 100,000 through the ports (seed 91, 21 misses listed, measured on the tree before the step table of 128 and the host return queue; the decode path is unchanged since); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
-| Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at SHARE 13 and 32 with the bus 89 to 90% and 85% busy; at SHARE 64 0.2496 and 0.2500 lines per cycle against 0.2500 with the bus 70% busy (0.2513 and 0.2510 with the bus 73 to 74% busy when hosts read and write half and half), bus target missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
+| Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2498 and 0.2499 lines per cycle against 0.2500 with the bus 70.1% and 69.9% busy (0.2505 and 0.2533 with the bus 73.7% and 73.5% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines, which is not timed | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | four units routed clean and timed at both corners, see the layout table below; sf_issue at 16 replay entries failed hold repair in clock tree synthesis; the other pieces not laid out | `make pnr` |
 
