@@ -143,9 +143,14 @@ Not yet verified or measured
        to simulation (``tb_formal_replay`` at depth 8, the module's
        assertions and the testbench's replay check).
    * - Coverage
-     - The ``.ci/run`` on eight cores built every bench and the top-level
-       suite with coverage on and measured 99.0% of lines and 98.0% of
-       branches over the whole RTL, and 112 of 112 cover points.
+     - The last ``.ci/run`` on eight cores built every bench and the
+       top-level suite with coverage on and measured 98.7% of lines and
+       97.5% of branches over the whole RTL, and 111 of 113 cover points.
+       ``DemandBeforePatrol`` is hit only by test_demand_before_patrol,
+       which fails (see below). ``Unblamed_C`` is hit by the decoder
+       bench's RAIM vectors, which failed in that run because the vector
+       generator still packed a 7-bit slot field; that bench passes since,
+       but has not been run with coverage again.
    * - Setup timing with wires
      - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
        placement, where wires have no length and the schedulers enter the
