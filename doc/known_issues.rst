@@ -93,8 +93,8 @@ Not yet verified or measured
        per group, 2^14 rows per bank) in the same way. At the 0.085 lines per
        cycle per group its ``+FULL_ROW_BITS=4`` form made, the full run takes
        about 80 million cycles. One ``make test-long`` run, on the tree
-       before the step table of 128, ran it for 2 h 11 min of wall time and
-       39 minutes of CPU on a shared eight-core machine without reaching its
+       before the step table of 128, ran it for 2 h 19 min of wall time and
+       44 minutes of CPU on a shared eight-core machine without reaching its
        first progress report, 2 million cycles after the join, and was
        stopped. Its walk rate was therefore not read from the run itself.
        test_rebuild_boundaries simulates about 540 cycles per CPU second
