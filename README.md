@@ -196,10 +196,13 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 | eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) | 74 minutes |
 | two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 45.9 minutes (2753 s) on an earlier tree | 92 minutes |
 
-The eight-core run of the current tree passed with 321 passed and 0 failed.
-The two-core run was measured on an earlier tree with 305 checks, before the
-scheduler's step table and the tests added with it, and has not been
-repeated on the current tree.
+Both timed runs were made on earlier trees, the eight-core one with 321
+checks and the two-core one with 305, before the step table of 128, the host
+return queue and the tests added with them. The current tree adds about 12
+top-level runs and one bench run. Its last eight-core run was made on a
+machine shared with other jobs, so its time is not given: lint, elab, formal,
+the unit benches (130 passed, 0 failed) and the planted faults passed, and
+the top-level runs were not all finished when these figures were taken.
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
 hand. The full rebuild walk takes about 80 million cycles, about 41 hours of
