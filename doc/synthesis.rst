@@ -365,26 +365,37 @@ setup and 20 ps for hold. A hold check compares two events of the same
 edge, so cycle jitter drops out of it. With 50 ps on hold as well, the hold
 repair of sf_csr ran into its buffer limit and the routed sf_rebuild missed
 hold by 2 ps at the fast corner. The layout runs set ``SF_LAYOUT``, and the
-SDC then changes the port budgets and times the reset. Every port except
+SDC then moves the port budgets to a leaf of the tree and times the reset. Every port except
 ``clk_i`` has its own maximum and minimum delay.
 
-=========================== ======== ======== ======== ========
-Ports                       Synthesis         Layout
---------------------------- ----------------- -----------------
-\                           Max (ps) Min (ps) Max (ps) Min (ps)
-=========================== ======== ======== ======== ========
-Inputs, ``rst_ni`` included 800      50       880      130
-Outputs                     800      50       720      -30
-=========================== ======== ======== ======== ========
+=========================== ======== ========
+Ports                       Max (ps) Min (ps)
+=========================== ======== ========
+Inputs, ``rst_ni`` included 800      50
+Outputs                     800      50
+=========================== ======== ========
 
-A port is timed against the ideal edge at ``clk_i``, but once the clock is
-propagated a unit's own flops see the tree's insertion delay. The units on
-either side of a port sit on leaves of the same tree, so an input changes
-about one insertion delay later than the ideal edge and an output is
-captured that much later too. We shift every budget by 80 ps, a little less
-than the 95 ps the smallest unit's tree gives at the fast corner. Without the
-shift the input paths of sf_rebuild missed hold by up to 90 ps after clock
-tree synthesis, and the hold repair stopped at its buffer limit.
+The budgets are the same in synthesis and layout, but their reference
+differs. Before placement the clock is ideal and a port is timed against the
+edge at ``clk_i``. Once the clock is propagated, a piece's own flops see
+the insertion delay of its tree, and the units on either side of a port sit
+on leaves of the same tree, so an input changes about one insertion delay
+after the ideal edge and an output is captured that much later too. The
+layout runs therefore time every port against one leaf of the piece's own
+tree (``-reference_pin`` on the input and output delays), and the timer
+takes that leaf's clock arrival at each corner, for setup and for hold. The
+leaf is the clock pin of the first flop by name, so every step of the flow
+picks the same one. Synthesis leaves no flop without a load, so the flow
+never removes it.
+
+Earlier runs shifted every budget by a fixed 80 ps, a little under the
+95 ps of the smallest unit's tree at the fast corner. That fitted only the
+small units. The tree of sf_issue at 16 replay entries reached its leaves
+far later, and after the tree 6,664 of its endpoints missed hold at the slow
+corner by up to 247.2 ps, more than the hold repair could mend. Each
+piece's clock arrival range at both corners is printed in the sign-off
+figures (``report_clock_latency``), so the spread between the reference
+leaf and the others can be read from the summary.
 
 ``rst_ni`` is deasserted synchronously outside the block, so the layout runs
 time its recovery and removal like any other input once the flow has

@@ -9,16 +9,30 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # Layout runs set SF_LAYOUT: the clock is propagated there and the reset is buffered
 set layout [info exists ::env(SF_LAYOUT)]
 
-# Port budgets: a third of the cycle outside the block on each side, and a hold margin. The
-# neighbours of a unit launch and capture on leaves of the same clock tree, but a port is timed
-# against the ideal edge at clk_i. Once the clock is propagated we shift the budgets by 80 ps
-# for that insertion delay, a little under the 95 ps of the smallest unit's tree at the fast corner.
-set insertion [expr {$layout ? 80 : 0}]
+# Port budgets: a third of the cycle outside the block on each side, and a hold margin
 set ports_in [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay  -max [expr {800 + $insertion}] -clock clk $ports_in
-set_input_delay  -min [expr {50 + $insertion}] -clock clk $ports_in
-set_output_delay -max [expr {800 - $insertion}] -clock clk [all_outputs]
-set_output_delay -min [expr {50 - $insertion}] -clock clk [all_outputs]
+set budget_options {}
+
+# The neighbours of a piece launch and capture on leaves of the same clock tree, so once the
+# clock is propagated the ports are timed against the arrival at one leaf of the piece's own
+# tree rather than the ideal edge at clk_i. The tool then takes that leaf's insertion at each
+# corner, for setup and for hold. Synthesis leaves no flop without a load, so the flow never
+# removes one, and we take the first flop by name so that every step picks the same leaf.
+if {$layout} {
+  set leaves {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend leaves [get_full_name $pin]
+    }
+  }
+  if {[llength $leaves] > 0} {
+    set budget_options [list -reference_pin [get_pins [lindex [lsort $leaves] 0]]]
+  }
+}
+set_input_delay  -max 800 -clock clk {*}$budget_options $ports_in
+set_input_delay  -min 50 -clock clk {*}$budget_options $ports_in
+set_output_delay -max 800 -clock clk {*}$budget_options [all_outputs]
+set_output_delay -min 50 -clock clk {*}$budget_options [all_outputs]
 
 # The reset is deasserted synchronously outside the block, so layout times its recovery and
 # removal like any input. Before placement it is one unbuffered net on every flop, and the
