@@ -19,6 +19,7 @@ VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 GATE = re.compile(r"^gate reset: (\d+) unknown control outputs$", re.MULTILINE)
 CELLS = re.compile(r"^\s*(?:Number of cells:\s+(\d+)|(\d+)\s+\S+\s+cells)$", re.MULTILINE)
 TESTS = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
+LATENCY = re.compile(r"^(-?[\d.]+)\s+(-?[\d.]+)\s+latency$")
 
 
 class ReportError(Exception):
@@ -83,22 +84,45 @@ def resources(path):
         raise ReportError(f"{path}: no time and memory ({error})") from error
 
 
-def top_figures(base, gate):
-    """The reduced sf_top: cells after synthesis, test_smoke on its netlist and the reset check."""
-    folder = base / "sf_top"
-    synth = folder / "synth" / "sf_top"
-    counts = CELLS.findall(need(synth / "stat.txt"))
-    if not counts:
-        raise ReportError(f"{synth / 'stat.txt'}: no cell count")
-    figures = {"cells": int(counts[-1][0] or counts[-1][1])}
-    figures["synth"] = resources(synth / "resources.txt")
-    figures["smoke"] = resources(folder / "smoke_resources.txt")
+STEP_TIME = re.compile(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$", re.MULTILINE)
+
+
+def flow_resources(logs):
+    """Minutes and peak GB of the flow, summed and taken over its step logs, so a rerun that
+    finds every step done leaves them unchanged."""
+    minutes, memory, steps = 0.0, 0.0, 0
+    for log in sorted(logs.glob("[1-6]_*.log")):
+        found = STEP_TIME.findall(log.read_text(errors="replace"))
+        if not found:
+            raise ReportError(f"{log}: no elapsed time")
+        elapsed, peak = found[-1]
+        seconds = 0.0
+        for part in elapsed.split(":"):
+            seconds = seconds * 60 + float(part)
+        minutes += seconds / 60
+        memory = max(memory, int(peak) / 1e6)
+        steps += 1
+    if not steps:
+        raise ReportError(f"{logs}: no step logs")
+    return minutes, memory
+
+
+def smoke_result(folder):
+    """test_smoke with the routed netlist in the block: passed or not, minutes and peak GB."""
     results = TESTS.findall(need(folder / "smoke.log"))
     if not results:
         raise ReportError(f"{folder / 'smoke.log'}: no test count")
-    figures["passed"] = int(results[-1][0]) > 0 and int(results[-1][1]) == 0
-    figures["gate"] = gate_unknowns(folder / "gate" / "gate_reset.log") if gate else None
-    return figures
+    passed = int(results[-1][0]) > 0 and int(results[-1][1]) == 0
+    return (passed,) + resources(folder / "smoke_resources.txt")
+
+
+def latency(path):
+    """Earliest and latest rising clock arrival at a leaf, in ps, from report_clock_latency."""
+    for line in need(path).splitlines():
+        match = LATENCY.match(line.strip())
+        if match:
+            return float(match.group(1)), float(match.group(2))
+    raise ReportError(f"{path}: no clock latency line")
 
 
 def unit_figures(base, unit, gate):
@@ -116,7 +140,7 @@ def unit_figures(base, unit, gate):
     figures["area"] = float(report["finish__design__instance__area__stdcell"])
     figures["util"] = 100 * float(report["finish__design__instance__utilization"])
     figures["drc"] = drc_count(logs / "5_2_route.log")
-    figures["minutes"], figures["memory"] = resources(folder / "resources.txt")
+    figures["minutes"], figures["memory"] = flow_resources(logs)
     for corner in CORNERS:
         for delay in ("max", "min"):
             name = folder / "signoff" / f"{corner}_{delay}"
@@ -124,7 +148,9 @@ def unit_figures(base, unit, gate):
             need(Path(f"{name}.worst.rpt"))
             path = worst(Path(f"{name}.json"))
             figures[f"{corner}_{delay}"] = (path[0], tns, count, path)
+        figures[f"{corner}_latency"] = latency(folder / "signoff" / f"{corner}_latency.rpt")
     figures["gate"] = gate_unknowns(folder / "gate" / "gate_reset.log") if gate else None
+    figures["smoke"] = smoke_result(folder) if gate else None
     return figures
 
 
@@ -137,30 +163,29 @@ def main():
     base = Path(args.build)
     rows = []
     status = 0
-    top = None
     for unit in args.units:
         try:
-            if unit == "sf_top":
-                top = top_figures(base, unit in args.gate)
-                continue
             rows.append(unit_figures(base, unit, unit in args.gate))
         except (ReportError, KeyError, ValueError) as error:
             print(f"{unit}: FAIL, {error}")
             status = 1
 
     header = (
-        f"{'Unit':<11} {'Cells':>7} {'Macros':>6} {'Area um2':>9} {'Util %':>6} {'Open':>4} "
+        f"{'Piece':<16} {'Cells':>7} {'Macros':>6} {'Area um2':>9} {'Util %':>6} {'Open':>4} "
         f"{'DRC':>4} {'WC WNS':>8} {'WC TNS':>9} {'WC hold':>8} {'BC WNS':>8} {'BC TNS':>9} "
-        f"{'BC hold':>8} {'Min':>5} {'GB':>5}"
+        f"{'BC hold':>8} {'WC clock':>11} {'BC clock':>11} {'Min':>5} {'GB':>5}"
     )
     print(header)
     for row in rows:
-        line = f"{row['unit']:<11} {row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} "
+        line = f"{row['unit']:<16} {row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} "
         line += f"{row['util']:>6.1f} {row['unrouted']:>4} {row['drc']:>4} "
         for corner in CORNERS:
             setup = row[f"{corner}_max"]
             hold = row[f"{corner}_min"]
             line += f"{setup[0]:>8.1f} {setup[1]:>9.1f} {hold[0]:>8.1f} "
+        for corner in CORNERS:
+            early, late = row[f"{corner}_latency"]
+            line += f"{f'{early:.0f}-{late:.0f}':>11} "
         line += f"{row['minutes']:>5.0f} {row['memory']:>5.1f}"
         print(line)
 
@@ -176,25 +201,15 @@ def main():
                     print(f"{row['unit']} {corner} {check}: {count} failing endpoints")
         if row["gate"] is None:
             print(f"{row['unit']} gate-level reset: not run")
+            print(f"{row['unit']} test_smoke with the routed netlist: not run")
+            clean = False
         else:
             print(f"{row['unit']} gate-level reset: {row['gate']} unknown control outputs")
-            clean = clean and row["gate"] == 0
+            passed, minutes, memory = row["smoke"]
+            print(f"{row['unit']} test_smoke with the routed netlist: {'passed' if passed else 'FAILED'}, "
+                  f"build and run {minutes:.0f} min and {memory:.1f} GB")
+            clean = clean and row["gate"] == 0 and passed
         print(f"{row['unit']}: {'pass' if clean else 'FAIL'}")
-        if not clean:
-            status = 1
-
-    if top:
-        print(f"sf_top reduced: {top['cells']} cells after synthesis in "
-              f"{top['synth'][0]:.0f} min and {top['synth'][1]:.1f} GB")
-        print(f"sf_top reduced: test_smoke on the netlist {'passed' if top['passed'] else 'FAILED'}, "
-              f"build and run {top['smoke'][0]:.0f} min and {top['smoke'][1]:.1f} GB")
-        clean = top["passed"]
-        if top["gate"] is None:
-            print("sf_top reduced gate-level reset: not run")
-        else:
-            print(f"sf_top reduced gate-level reset: {top['gate']} unknown control outputs")
-            clean = clean and top["gate"] == 0
-        print(f"sf_top reduced: {'pass' if clean else 'FAIL'}")
         if not clean:
             status = 1
     return status

@@ -23,7 +23,8 @@ declare -A sizes=(
   [sf_issue]="ReplayEntries 16"
   [sf_align]="RecordDepth 16"
   [sf_raim]=""
-  [sf_host_rd_port]="Depth 8"
+  [sf_host_rd_table]="Depth 8"
+  [sf_host_rd_out]=""
   [sf_host_wr_port]="Depth 8"
   [sf_host_rd_group]="Depth 128"
   [sf_host_wr_group]="Depth 8"
@@ -33,15 +34,19 @@ declare -A sizes=(
   [sf_ras_log]="Depth 8"
   [sf_ras_scrub]=""
   [sf_sched]="ReadDepth 16 WriteDepth 8 MaintReadDepth 4 MaintWriteDepth 4 StepDepth 8"
-  [sf_top]="ReadTableDepth 8 AwFifoDepth 8 WriteBufferDepth 8 ReplayEntries 16 AlignRecordDepth 16
-    ErrorLogEntries 8 SchedReadDepth 16 SchedMaintReadDepth 4 SchedMaintWriteDepth 4 SchedStepDepth 8"
+)
+# Floorplan settings that differ from the config for one piece, with the reason beside each
+declare -A floorplans=(
+  # 64 fakeregfile tiles take the die's edges, and the 154 port buffers found no free site
+  # near their pins at 45%, so detailed placement failed
+  [sf_host_rd_group]="CORE_UTILIZATION 30"
 )
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
 )
 all_units="sf_csr sf_ecc_dec sf_ecc_encoders sf_refresh sf_rebuild sf_issue sf_align sf_raim \
-sf_host_rd_port sf_host_wr_port sf_host_rd_group sf_host_wr_group sf_ras_bucket sf_ras_dev \
-sf_ras_mark sf_ras_log sf_ras_scrub sf_sched sf_top"
+sf_host_rd_table sf_host_rd_out sf_host_wr_port sf_host_rd_group sf_host_wr_group sf_ras_bucket sf_ras_dev \
+sf_ras_mark sf_ras_log sf_ras_scrub sf_sched"
 
 if [ "$#" -gt 0 ]; then
   units=("$@")
@@ -108,6 +113,11 @@ CFG
   if [ -n "${sizes[$unit]}" ]; then
     echo "export VERILOG_TOP_PARAMS   = ${sizes[$unit]}" >> "$dir/config.new"
   fi
+  read -r -a settings <<< "${floorplans[$unit]:-}"
+  for ((i = 0; i < ${#settings[@]}; i += 2)); do
+    sed -i "/^export ${settings[i]} /d" "$dir/config.new"
+    printf "export %-20s = %s\n" "${settings[i]}" "${settings[i + 1]}" >> "$dir/config.new"
+  done
 
   # Keep an unchanged config, so a rerun resumes where the flow stopped
   if cmp -s "$dir/config.new" "$dir/config.mk"; then
@@ -143,6 +153,7 @@ foreach corner $::env(CORNERS) {
     report_checks -scenes $corner -path_delay $delay -group_path_count 1 \
       -endpoint_path_count 1 -format json > $name.json
   }
+  report_clock_latency -scenes $corner -digits 1 > $reports/${corner}_latency.rpt
 }
 
 # Logic cells, macros and nets with pins on more than one instance but no wire
@@ -180,22 +191,6 @@ TCL
   ) || { echo "sign-off timing of $unit failed (see $dir/signoff.log)"; return 1; }
 }
 
-# The reduced sf_top is synthesized with make synth's recipe and not laid out. Its netlist runs
-# test_smoke in the top-level testbench, and like the pieces it goes through the reset check.
-run_top() {
-  local dir="$out/sf_top" params=""
-  mkdir -p "$dir"
-  read -r -a pairs <<< "${sizes[sf_top]//$'\n'/ }"
-  for ((i = 0; i < ${#pairs[@]}; i += 2)); do params+=" -G ${pairs[i]}=${pairs[i + 1]}"; done
-  SYNTH_VARIANT="sf_top sf_top$params" bash "$root/syn/run_synth.sh" "$dir/synth" \
-    > "$dir/synth.log" 2>&1 || { echo "synthesis of sf_top failed (see $dir/synth.log)"; return 1; }
-  [ -z "$target" ] || return 0
-  SF_TEST_TIMEOUT="${SF_TEST_TIMEOUT:-14400}" /usr/bin/time -f "%e s %M kB" \
-    -o "$dir/smoke_resources.txt" python3 "$root/syn/gate_smoke.py" "$dir/smoke" sf_top \
-    "$dir/synth/sf_top/sf_top.v" test_smoke > "$dir/smoke.log" 2>&1 \
-    || { echo "test_smoke on the sf_top netlist failed (see $dir/smoke.log)"; return 1; }
-}
-
 # Reset from X on the routed netlist, with the fake RAMs as their simulation models. Data
 # outputs, a RAM word or the payload beside a valid, may stay unknown until they are written.
 declare -A data_outputs=(
@@ -208,26 +203,48 @@ declare -A data_outputs=(
   [sf_host_wr_port]="line_data_o"
   [sf_ras_log]="head_o"
 )
+# The block's depths in test_smoke for each piece laid out at reduced depths, as sf_top parameters
+declare -A smoke_params=(
+  [sf_issue]="ReplayEntries 16"
+  [sf_align]="AlignRecordDepth 16"
+  [sf_host_rd_table]="ReadTableDepth 8"
+  [sf_host_wr_port]="AwFifoDepth 8"
+  [sf_host_wr_group]="WriteBufferDepth 8"
+  [sf_ras_log]="ErrorLogEntries 8"
+  [sf_sched]="SchedReadDepth 16 WriteBufferDepth 8 SchedMaintReadDepth 4 SchedMaintWriteDepth 4
+    SchedStepDepth 8"
+)
+
+# PNR_STEPS picks what runs for each piece: its layout, the reset check of its routed netlist,
+# test_smoke with that netlist in the block, and the summary over the pieces
+steps=" ${PNR_STEPS:-layout reset smoke summary} "
 gate_units="${PNR_GATE-$all_units}"
 status=0
 for unit in "${units[@]}"; do
   netlist="$out/$unit/results/asap7/$unit/base/6_final.v"
-  if [ "$unit" = sf_top ]; then
-    run_top || status=1
-    netlist="$out/sf_top/synth/sf_top/sf_top.v"
-  else
+  if [[ "$steps" == *" layout "* ]]; then
     run_unit "$unit" || { status=1; continue; }
   fi
   [ -z "$target" ] || continue
-  if [[ " $gate_units " == *" $unit "* ]]; then
+  [[ " $gate_units " == *" $unit "* ]] || continue
+  if [[ "$steps" == *" reset "* ]]; then
     # shellcheck disable=SC2086
     python3 "$root/syn/gate_reset.py" "$netlist" "${tops[$unit]:-$unit}" "$out/$unit/gate" \
       --data ${data_outputs[$unit]:-} > "$out/$unit/gate.log" 2>&1 \
       || { echo "gate-level reset check of $unit failed (see $out/$unit/gate.log)"; status=1; }
   fi
+  if [[ "$steps" == *" smoke "* ]]; then
+    rm -rf "$out/$unit/smoke"
+    SF_BUILD_JOBS="${SF_BUILD_JOBS:-2}" /usr/bin/time -f "%e s %M kB" -o "$out/$unit/smoke_resources.txt" \
+      python3 "$root/syn/gate_smoke.py" "$out/$unit/smoke" "${tops[$unit]:-$unit}" "$netlist" \
+      --top-params "$(echo ${smoke_params[$unit]:-})" test_smoke > "$out/$unit/smoke.log" 2>&1 \
+      || { echo "test_smoke with the routed $unit failed (see $out/$unit/smoke.log)"; status=1; }
+  fi
 done
 [ -z "$target" ] || exit "$status"
-# shellcheck disable=SC2086
-python3 "$root/syn/pnr_summary.py" "$out" "${units[@]}" --gate $gate_units | tee "$out/summary.txt" \
-  || status=1
+if [[ "$steps" == *" summary "* ]]; then
+  # shellcheck disable=SC2086
+  python3 "$root/syn/pnr_summary.py" "$out" "${units[@]}" --gate $gate_units | tee "$out/summary.txt" \
+    || status=1
+fi
 exit "$status"
