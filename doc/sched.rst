@@ -51,9 +51,10 @@ issue stage, the host and the data path see the same ports from a reduced
 scheduler and need no parameters of their own. The host write side takes the
 write buffer's depth because a host write uses the entry of its buffer slot. A
 reduced scheduler of 16 reads, 8 writes, 4 maintenance read and write entries
-and 8 steps elaborates in Yosys and lints clean in Verilator. Note that below
-50 steps the write-back trigger can't be reached, so write-backs then go out
-with host batches or on the age cap.
+and 8 steps elaborates in Yosys and lints clean in Verilator. The write-back
+trigger follows the step depth. It is 50, or half the step table when that is
+fewer, so the reduced scheduler starts a batch at 4 waiting write-backs, which
+it can reach.
 A host write uses the entry whose index equals its write data buffer slot, so
 the slot goes back to ``sf_host`` (``wdb_free_valid_o``) in the cycle after the
 write retires. Host reads take the lowest free entry.
@@ -218,7 +219,8 @@ these holds:
 
 * the pending host writes reach ``wr_hi_wm``,
 * the write-backs waiting in the step table, together with the maintenance
-  writes pending outside a batch, reach the write-back trigger (50),
+  writes pending outside a batch, reach the write-back trigger (50 with the
+  step table of 128),
 * a write in the queue, or the oldest write-back waiting in the step table,
   has waited longer than ``age_cap``,
 * the reads are down to a trickle (see below).

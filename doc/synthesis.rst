@@ -261,7 +261,7 @@ sf_ras_scrub     same       patrol and demand scrub                      9,085
 sf_sched         sf_sched   ``ReadDepth`` 16 (128), ``WriteDepth`` 8     not counted
                             (64), ``MaintReadDepth`` 4 (32),
                             ``MaintWriteDepth`` 4 (32), ``StepDepth`` 8
-                            (64)
+                            (128)
 sf_top           sf_top     reduced, synthesized only (see below)        1,604,709
 ================ ========== ============================================ ===========
 

@@ -558,7 +558,8 @@ module sf_sched
 
   sf_sched_mode #(
       .WriteDepth     (WriteDepth),
-      .MaintWriteDepth(MaintWriteDepth)
+      .MaintWriteDepth(MaintWriteDepth),
+      .StepDepth      (StepDepth)
   ) u_mode (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -11,6 +11,8 @@ module sf_sched_mode
 #(
     parameter int unsigned WriteDepth = WriteQueueDepth,
     parameter int unsigned MaintWriteDepth = MaintWrDepth,
+    parameter int unsigned StepDepth = MaintDepth,
+    localparam int unsigned WbTrigger = wb_trigger(StepDepth),
     localparam int unsigned WrEntries = WriteDepth + MaintWriteDepth,
     localparam int unsigned WrSelWidth = $clog2(WrEntries),
     localparam int unsigned RdCountWidth = $clog2(NumRdEntries + 1),

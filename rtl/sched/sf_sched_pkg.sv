@@ -9,8 +9,14 @@ package sf_sched_pkg;
   localparam int unsigned MaintWrIdxWidth = $clog2(MaintWrDepth);
   localparam int unsigned StepCountWidth = $clog2(MaintDepth + 1);
 
-  // Write-backs waiting in the step table that start a write batch
-  localparam int unsigned WbTrigger = 50;
+  // Write-backs waiting in the step table that start a write batch. A reduced step table
+  // takes half its depth, or the trigger could never be reached.
+  localparam int unsigned WbTriggerMax = 50;
+
+  function automatic int unsigned wb_trigger(input int unsigned step_depth);
+    return (step_depth / 2 < WbTriggerMax) ? step_depth / 2 : WbTriggerMax;
+  endfunction
+
   localparam int unsigned RdIdxWidth = $clog2(NumRdEntries);
   localparam int unsigned WrIdxWidth = $clog2(NumWrEntries);
   localparam int unsigned SideIdxWidth = RdIdxWidth;

@@ -12,17 +12,30 @@ mkdir -p "${BUILD}"
 # time it takes at Verilator's default -Os, and the runs are within a few percent as fast.
 # Functions and files split at 3,000 statements build in about a fifth less CPU time than at
 # Verilator's default, and the runs lose about 5%.
-if ! verilator --binary --timing --assert -j "${JOBS}" \
-    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
-    --output-split 3000 --output-split-cfuncs 3000 \
-    -Wno-fatal -Wno-lint -Wno-style \
-    -f "${SF_ROOT}/dv/unit/sched/sched_tb.f" \
-    --top-module tb_sched -Mdir "${BUILD}/obj" -o tb_sched > "${BUILD}/build.log" 2>&1; then
-  tail -n 40 "${BUILD}/build.log"
-  echo "FAIL build"
-  echo "0 passed, 1 failed"
-  exit 1
+build() {
+  local dir=$1
+  shift
+  if ! verilator --binary --timing --assert -j "${JOBS}" \
+      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+      --output-split 3000 --output-split-cfuncs 3000 \
+      -Wno-fatal -Wno-lint -Wno-style "$@" \
+      -f "${SF_ROOT}/dv/unit/sched/sched_tb.f" \
+      --top-module tb_sched -Mdir "${BUILD}/${dir}" -o tb_sched > "${BUILD}/${dir}.log" 2>&1; then
+    tail -n 40 "${BUILD}/${dir}.log"
+    echo "FAIL build (${dir})"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+}
+
+# The product's depths, and the reduced depths of the layout. RUN_ONLY builds only the one it needs.
+if [ -z "${RUN_ONLY:-}" ] || [ "${RUN_ONLY#reduced_}" = "${RUN_ONLY}" ]; then
+  build obj
 fi
+if [ -z "${RUN_ONLY:-}" ] || [ "${RUN_ONLY#reduced_}" != "${RUN_ONLY}" ]; then
+  build obj_reduced -GReadDepth=16 -GWriteDepth=8 -GMaintReadDepth=4 -GMaintWriteDepth=4 -GStepDepth=8
+fi
+model=${BUILD}/obj/tb_sched
 
 passed=0
 failed=0
@@ -37,7 +50,7 @@ run() {
   selected=$((selected + 1))
   local log="${BUILD}/${name}.log"
   local start=${SECONDS}
-  timeout 600 "${BUILD}/obj/tb_sched" +verilator+rand+reset+2 "$@" > "${log}" 2>&1
+  timeout 600 "${model}" +verilator+rand+reset+2 "$@" > "${log}" 2>&1
   local code=$?
   # A wall-clock time-out is no result, so it is said so apart from a failing check
   if (( code == 124 )); then
@@ -107,6 +120,17 @@ run seq_write +mode=seq +write +seed=22 +verilator+seed+22 +cycles=20000
 run seq_mix +mode=mix +seed=23 +verilator+seed+23 +cycles=20000
 for ranks in 1 2 4; do
   run "closed_${ranks}rank" +mode=closed +ranks=${ranks} +seed=3${ranks} +verilator+seed+3${ranks} +cycles=20000
+done
+
+# The layout's reduced depths: random traffic, and host reads beside frequent steps, whose
+# write-backs must start batches by the trigger of half the step table
+model=${BUILD}/obj_reduced/tb_sched
+for seed in 41 42; do
+  run "reduced_${seed}" +mode=random +seed=${seed} +verilator+seed+${seed} +cycles=14000 +mnt_rate=30
+done
+for seed in 43 44; do
+  run "reduced_trigger_${seed}" +mode=seq +seed=${seed} +verilator+seed+${seed} +cycles=14000 +mnt_rate=30 \
+    +want_trigger
 done
 
 if [ -n "${RUN_ONLY:-}" ] && (( selected == 0 )); then

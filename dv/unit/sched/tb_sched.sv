@@ -1,7 +1,15 @@
 // Unit testbench of sf_sched with sf_refresh: random traffic against a DDR5 timing checker
 
-module tb_sched;
+module tb_sched
   import sf_pkg::*;
+#(
+    // Scheduler depths, reduced with -G for the layout's size
+    parameter int ReadDepth       = ReadQueueDepth,
+    parameter int WriteDepth      = WriteQueueDepth,
+    parameter int MaintReadDepth  = MaintRdDepth,
+    parameter int MaintWriteDepth = MaintWrDepth,
+    parameter int StepDepth       = MaintDepth
+);
 
   // ---------------------------------------------------------------------------
   // Clock, reset, configuration
@@ -42,6 +50,9 @@ module tb_sched;
   int    collisions;
   int    collide_writes;
   int    late_enable;
+  // +want_trigger: the run fails unless some write batch was started by the write-back trigger
+  bit    want_trigger;
+  int    trigger_batches;
   // +mode=aged: a full write stream beside over-age reads, with short write batches
   bit    aged;
   int    aged_phase_reads;
@@ -129,7 +140,13 @@ module tb_sched;
 
   assign power_send = power_hold_q == 3'd5 && !pick_stop;
 
-  sf_sched u_sched (
+  sf_sched #(
+    .ReadDepth      (ReadDepth),
+    .WriteDepth     (WriteDepth),
+    .MaintReadDepth (MaintReadDepth),
+    .MaintWriteDepth(MaintWriteDepth),
+    .StepDepth      (StepDepth)
+  ) u_sched (
     .clk_i               (clk),
     .rst_ni              (rst_n),
     .pop_cfg_i           (pop),
@@ -757,7 +774,7 @@ module tb_sched;
         steps[line].state = 1;
         steps[line].slot  = col_cmd.slot;
         step_of_slot[col_cmd.slot] = line;
-        if (col_cmd.entry.idx >= EntryIdxWidth'(MaintRdDepth)) fail("maintenance read entry out of range");
+        if (col_cmd.entry.idx >= EntryIdxWidth'(MaintReadDepth)) fail("maintenance read entry out of range");
         slot_of_mnt_rd[int'(col_cmd.entry.idx)] = col_cmd.slot;
       end
     end else if (col_cmd.op == COL_WR && !col_cmd.maint) begin
@@ -794,7 +811,7 @@ module tb_sched;
           wr_state[steps[line].uid] = 1;
         end
       end
-      if (col_cmd.entry.idx >= EntryIdxWidth'(MaintWrDepth)) fail("maintenance write entry out of range");
+      if (col_cmd.entry.idx >= EntryIdxWidth'(MaintWriteDepth)) fail("maintenance write entry out of range");
       slot_of_mnt_wr[int'(col_cmd.entry.idx)] = k;
       mdb_rd_pending = 1'b1;
       mdb_rd_expect  = k;
@@ -1012,9 +1029,9 @@ module tb_sched;
     if (hold) drain_r();
     if (generating && wr_req_ready && ($urandom % 100) < wr_rate && (!mix || (cyc % w_period) == 0)) begin
       free_slot = -1;
-      for (int i = 0; i < WdbDepth; i++) begin
+      for (int i = 0; i < WriteDepth; i++) begin
         int s;
-        s = (i + int'($urandom % WdbDepth)) % WdbDepth;
+        s = (i + int'($urandom % WriteDepth)) % WriteDepth;
         if (!wrs[s].busy && free_slot < 0) free_slot = s;
       end
       if (free_slot >= 0) begin
@@ -1313,6 +1330,12 @@ module tb_sched;
     observe_col();
     observe_drain();
     if (aged) check_read_phase();
+    // Write batches started by the write-back trigger alone, with reads eligible and nothing over age
+    if (!u_sched.u_mode.write_mode_q && u_sched.u_mode.switch_mode && u_sched.u_mode.wb_due
+        && !u_sched.u_mode.host_due && !u_sched.u_mode.wr_aged && !u_sched.u_mode.trickle
+        && u_sched.u_mode.rd_elig_open) begin
+      trigger_batches++;
+    end
     if (row_cmd.op == ROW_PDE) begin
       check_rank_idle(row_cmd.rank, "PDE");
       pde_count++;
@@ -1543,6 +1566,8 @@ module tb_sched;
     aged_phase_reads = 0;
     aged_phases = 0;
     aged_short_phases = 0;
+    trigger_batches = 0;
+    want_trigger = $test$plusargs("want_trigger");
     act_pairs_at_rrd_l = 0;
     rd_pairs_at_ccd_l = 0;
     closes_near_rd = 0;
@@ -1671,6 +1696,12 @@ module tb_sched;
       for (int i = 0; i < 16; i++) hot[i] = longint'(random_addr());
       if (collide) mnt_rate = 20;
     end
+    void'($value$plusargs("mnt_rate=%d", mnt_rate));
+    // A reduced write side gets watermarks that it can reach
+    if (int'(scfg.wr_hi_wm) > WriteDepth - 2) begin
+      scfg.wr_hi_wm = 7'(WriteDepth - 2);
+      scfg.wr_lo_wm = (scfg.wr_hi_wm > 7'd4) ? scfg.wr_hi_wm - 7'd4 : '0;
+    end
     if (late_enable > 0) begin
       scfg.pd_idle = 12'd16;
       if (num_ranks > 1) scfg.sr_req[num_ranks-1] = 1'b1;
@@ -1788,6 +1819,9 @@ module tb_sched;
       $display("RESULT act_rate=%0.3f bound=%0.3f ratio=%0.3f", act_rate, bound, act_rate / bound);
       account_report();
     end
+    $display("RESULT write_batches_by_trigger=%0d trigger=%0d step_depth=%0d", trigger_batches,
+             u_sched.u_mode.WbTrigger, StepDepth);
+    if (want_trigger && trigger_batches == 0) fail("no write batch was started by the write-back trigger");
     if (aged) begin
       $display("RESULT read_phases=%0d short_with_over_age_reads=%0d", aged_phases, aged_short_phases);
       if (aged_phases == 0) fail("no read phase ended");
