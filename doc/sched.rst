@@ -393,11 +393,20 @@ write enqueued one cycle after the drain finds the write-back in the queue and
 waits for it.
 
 The age of the oldest waiting write-back is the stamp's distance to the
-current cycle, which wraps after 65,536 cycles. Each step therefore also
-counts the half-periods of the stamp (every 32,768 cycles) that pass while its
-write-back waits, up to two. With two it counts as older than any age cap, so
-its age saturates and a long quiesce or self-refresh can't make a waiting
-write-back look young again.
+current cycle, which wraps after 65,536 cycles. We therefore also count the
+half-periods of the stamp (every 32,768 cycles) that the waiting write-backs
+see. A write-back that has seen two counts as older than any age cap, so its
+age saturates and a long quiesce or self-refresh can't make it look young
+again. Because write-backs leave the queue in arrival order, those that have
+seen at least one half-period, and those that have seen two, are always the
+oldest ones of the queue. Two counts of them are kept instead of one per step.
+At a half-period the first count takes every waiting write-back and the
+second takes the first count, and each count loses one when the head leaves
+while it is not zero. The head has seen two half-periods exactly when the
+second count is not zero. For example, with 10 write-backs waiting at a
+half-period and 4 more arriving before the next one, the counts are 10 and 0
+after the first half-period and 14 and 10 after the second, less the
+write-backs drained in between.
 
 Steps are admitted at a bounded rate (the walk by its token bucket, scrub by
 its interval), so their entries outrank host requests younger than

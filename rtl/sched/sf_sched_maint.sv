@@ -229,29 +229,36 @@ module sf_sched_maint
       .count_o(wait_count_o)
   );
 
-  // The stamp difference wraps after 2**16 cycles, so each waiting write-back also counts the
-  // half-periods of the stamp it has seen. Two of them make it over any age cap, so a long
-  // quiesce or self-refresh can't make it look young again.
-  logic                  half_tick;
-  logic [Depth-1:0][1:0] half_seen_q;
+  // The stamp difference wraps after 2**16 cycles, so we also count the half-periods of the stamp
+  // that the waiting write-backs have seen. They leave in arrival order, so those that have seen
+  // one or two half-periods are always the oldest ones, and two counts of them replace a count
+  // per step. Two half-periods make the head over any age cap, so a long quiesce or self-refresh
+  // can't make it look young again.
+  logic                      half_tick;
+  logic [WaitCountWidth-1:0] seen_one_q;
+  logic [WaitCountWidth-1:0] seen_two_q;
+  logic [WaitCountWidth-1:0] seen_one_left;
+  logic [WaitCountWidth-1:0] seen_two_left;
 
   assign half_tick = now_q[StampWidth-2:0] == '0;
   assign head_age = now_q - wait_head.stamp;
-  assign wait_aged_o = !wait_empty && (head_age >= StampWidth'(age_cap_i)
-                                       || half_seen_q[wait_head.slot] == 2'd2);
+  assign wait_aged_o = !wait_empty && (head_age >= StampWidth'(age_cap_i) || seen_two_q != '0);
   assign wait_any_o = !wait_empty;
+
+  // The head leaves from the front of both counts
+  assign seen_one_left = seen_one_q - WaitCountWidth'(wait_pop && seen_one_q != '0);
+  assign seen_two_left = seen_two_q - WaitCountWidth'(wait_pop && seen_two_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_seen_q <= '0;
+      seen_one_q <= '0;
+      seen_two_q <= '0;
+    end else if (half_tick) begin
+      seen_one_q <= wait_count_o - WaitCountWidth'(wait_pop);
+      seen_two_q <= seen_one_left;
     end else begin
-      for (int unsigned k = 0; k < Depth; k++) begin
-        if (wait_push && arrive_slot_q == StepIdxWidth'(k)) begin
-          half_seen_q[k] <= '0;
-        end else if (half_tick && waiting_q[k] && half_seen_q[k] != 2'd2) begin
-          half_seen_q[k] <= half_seen_q[k] + 2'd1;
-        end
-      end
+      seen_one_q <= seen_one_left;
+      seen_two_q <= seen_two_left;
     end
   end
 
@@ -468,6 +475,8 @@ module sf_sched_maint
   `SF_ASSERT_NEVER(WaitOverflow, wait_push && wait_full, clk_i, rst_ni)
   `SF_ASSERT_NEVER(RetireIdleStep, wr_retire_step && !busy_q[wr_retire_slot], clk_i, rst_ni)
   `SF_ASSERT(WaitCountExact, int'(wait_count_o) == $countones(waiting_q), clk_i, rst_ni)
+  `SF_ASSERT(SeenWithinWaiting, seen_two_q <= seen_one_q && seen_one_q <= wait_count_o, clk_i,
+             rst_ni)
   `SF_COVER(DirtyDrop, wb_valid_o && wb_drop_o, clk_i, rst_ni)
   `SF_COVER(DirtyInDrainCycle, wb_valid_o && host_hit[head] && !dirty_q[head], clk_i, rst_ni)
   `SF_COVER(PoisonWriteBack, wb_valid_o && wb_poison_o && !wb_drop_o, clk_i, rst_ni)
