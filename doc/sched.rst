@@ -240,6 +240,20 @@ leaves writes outside the batch out of its candidates, and stage 2 masks them
 again because stage-1 results are a cycle old. Writes returned by a retry are
 always open.
 
+Read mode starts in the cycle in which the batch's last WR goes out, but the
+first read still waits for its bank. A read to a bank that the batch closed
+with auto-precharge waits for the write recovery of that bank and ``rp``
+before its ACT, and ``rcd`` before its RD. With one bank per rank, for
+example, every pending read waits for the bank of the last WR, so at
+DDR5-6400 (``wr`` 20, ``rp`` 7 and ``rcd`` 6 cycles) the first RD goes 33
+cycles after the last WR, although ``wtr_l`` alone would allow a read of
+another bank after 12. A write-CRC alert on that last WR at 33 cycles, the
+latest that a write data latency of 19 and an alert delay of 12 give, then
+stops the picks in the cycle of that first RD, and the retry drops it. The
+retry and the returned WR add about 120 cycles, and the RD after the
+returned WR waits 33 cycles again, so the next RD at the PHY comes 189
+cycles after the first WR.
+
 A batch may count more write-backs than there are maintenance write entries.
 Its write-backs then wait at the head of the table until an entry frees, and
 the group stays in write mode meanwhile, because the batch's own write-backs
