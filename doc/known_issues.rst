@@ -150,9 +150,11 @@ Not yet verified or measured
        top-level suite with coverage on and measured 98.7% of lines and
        97.5% of branches over the whole RTL, and 111 of 113 cover points.
        ``DemandBeforePatrol`` is hit only by test_demand_before_patrol.
-       Since the change to stage 1 of the pick, demand scrubs of group 0 are
-       taken while patrol offers a step again, but the test still fails on
-       its written region (see below). ``Unblamed_C`` is hit by the decoder
+       Its condition is reached in seed 134 (demand scrubs of group 0 taken
+       while patrol offers a step, both before and after the change to
+       stage 1 of the pick), but the test fails on its written region (see
+       below), and a failing test stops on ``$fatal`` before its coverage
+       data is written. ``Unblamed_C`` is hit by the decoder
        bench's RAIM vectors, which failed in that run because the vector
        generator still packed a 7-bit slot field. In the next run, with the
        generator mended, the decoder bench passed and hit it 142 times.
