@@ -1026,18 +1026,14 @@ again only after 16 other lines of its group have been queued.
 
 A queued demand scrub goes to the maintenance port ahead of patrol, as soon as
 the patrol step that may hold the port's request register has been taken. Its
-read then ranks with the maintenance steps and the over-age host requests of
-its bank, and its write-back leaves in the first write batch after its data
-returns. That batch starts at the latest ``SCHED_CTRL.AGE_CAP`` cycles after
-the data, because the oldest waiting write-back arrived no later. While the
-hosts send the group no requests other than the reads that asked for the
-scrubs, the WR of a demand scrub therefore goes out within
-``SCHED_CTRL.AGE_CAP`` + 512 cycles of its request being queued, whatever the
-patrol interval. The host read that asks for it waits behind maintenance
-steps only until it passes ``SCHED_CTRL.AGE_CAP``, and then takes its turn by
-age among them, so from the host read's acceptance to the WR the bound is
-twice ``SCHED_CTRL.AGE_CAP`` + 512 cycles, 1,536 cycles at the reset value of
-512.
+read then ranks with the other maintenance steps of its bank, and its
+write-back leaves in the first write batch after its data returns. That batch
+starts at the latest ``SCHED_CTRL.AGE_CAP`` cycles after the data, because the
+oldest waiting write-back arrived no later. While the hosts send the group no
+requests other than the reads that asked for the scrubs, the WR of a demand
+scrub therefore goes out within ``SCHED_CTRL.AGE_CAP`` + 512 cycles of its
+request being queued, 1,024 cycles at the reset value of 512, whatever the
+patrol interval.
 
 Scrub counters
 ~~~~~~~~~~~~~~

@@ -21,20 +21,17 @@ Not working as specified
    * - Item
      - Reason
    * - Data-bus use while the walk runs at SHARE 64 (design review rows RB-5, PT-5 and MS-1)
-     - test_rebuild_share (seed 73) meets SHARE 13 (0.0513 and 0.0502 lines
-       per cycle against 0.0508, data bus 90.0% and 89.5% busy) and SHARE 32
-       (0.1249 in both groups against 0.1250, bus 85.5% and 85.3%). At
-       SHARE 64 the walk takes its share, 0.2488 and 0.2463 against 0.2500,
-       but the bus is 71.8% and 71.0% busy against 80%. These are the
-       figures since over-age host requests take their turn with
-       maintenance steps in stage 1 of the pick (before it 0.0502, 0.1247
-       and 0.1249, and 0.2496 and 0.2500 with the bus 69.6% and 70.2%).
+     - test_rebuild_share (seed 73) meets SHARE 13 (0.0502 lines per cycle
+       in both groups against 0.0508, data bus 89.8% and 88.9% busy) and
+       SHARE 32 (0.1247 and 0.1249 against 0.1250, bus 84.6% and 85.0%). At
+       SHARE 64 the walk now takes its share, 0.2496 and 0.2500 against
+       0.2500, but the bus is 69.6% and 70.2% busy against 80%.
        test_rebuild_share_mix (hosts reading and writing half and half)
        walks 0.2513 and 0.2510 with the bus 73.7% and 72.7% busy. The cycle
-       account of group 0 at SHARE 64 gives 46.7% read bursts, 25.0% write
-       bursts, 7.2% turnaround and 21.1% waiting on timing with host reads
+       account of group 0 at SHARE 64 gives 44.6% read bursts, 25.0% write
+       bursts, 11.0% turnaround and 19.3% waiting on timing with host reads
        only (batches of exactly 50 write-backs, 5.0 turnaround pairs per
-       1,000 cycles), and 36.4%, 37.3%, 7.6% and
+       1,000 cycles, about 22 cycles per pair), and 36.4%, 37.3%, 7.6% and
        18.7% with the mix (batches of 47 bursts on average, 7.9 pairs per
        1,000 cycles). Host traffic alone keeps the bus 84.6% to 87.7% busy
        in the same tests. The step table of 128 never refused a step, and
@@ -151,10 +148,9 @@ Not yet verified or measured
        97.5% of branches over the whole RTL, and 111 of 113 cover points.
        ``DemandBeforePatrol`` is hit only by test_demand_before_patrol.
        Its condition is reached in seed 134 (demand scrubs of group 0 taken
-       while patrol offers a step, both before and after the change to
-       stage 1 of the pick), but the test fails on its written region (see
-       below), and a failing test stops on ``$fatal`` before its coverage
-       data is written. ``Unblamed_C`` is hit by the decoder
+       while patrol offers a step), but the test fails (see below), and a
+       failing test stops on ``$fatal`` before its coverage data is
+       written. ``Unblamed_C`` is hit by the decoder
        bench's RAIM vectors, which failed in that run because the vector
        generator still packed a 7-bit slot field. In the next run, with the
        generator mended, the decoder bench passed and hit it 142 times.
@@ -216,35 +212,38 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - Test
      - Reason
    * - test_rebuild_share
-     - SHARE 64 walks 0.2488 and 0.2463 against 0.2500, within 5%, but the
-       data bus is 71% to 72% busy while the walk runs, against 80% (see
-       above).
+     - SHARE 64 walks 0.2496 and 0.2500 against 0.2500, within 5%, but the
+       data bus is 70% busy while the walk runs, against 80% (see above).
    * - test_rebuild_share_mix
      - SHARE 64 walks 0.2513 and 0.2510 against 0.2500 with the bus 73% to
        74% busy, against 80% (see above).
    * - test_demand_before_patrol seed 134
-     - Patrol at INTERVAL 1 runs at the data-bus limit with the step table
-       of 128 (about 0.5 steps per cycle per group over written lines) and
-       passes the test's written region of 384 lines about 750 cycles after
-       it starts. The host reads of the flipped lines wait behind patrol
-       steps until they pass ``AGE_CAP`` (512), as specified, and ask for
-       their demand scrubs about 550 to 680 cycles after they were sent, by which
-       time patrol reads lines never written as UE and floods the error
-       log. The demand scrubs themselves are written back within the
-       specified bound (see the Scrub section of the interface
-       specification). In seed 134 each demand request waited 3 to 90
-       cycles for the port (90 when the request register held a patrol step
-       waiting for a maintenance read entry), its RD went 105 to 264 cycles
-       after the request, its data 24 cycles later, its write-back waited
-       52 to 514 cycles for a batch (the long waits once patrol read
-       unwritten lines, which leave no write-backs, so batches started on
-       the age cap) and its WR went 253 to 708 cycles after the request,
-       the last one about 1,380 cycles after the host reads. Before the change to
-       stage 1 of the pick, a maintenance entry went first in its bank even
-       ahead of over-age host reads. Patrol at INTERVAL 1 keeps a step
-       pending in nearly every bank, so three of the eight host reads were
-       served only after patrol stopped at the limit of 2,000 cycles. The
-       written region or the patrol interval of the test must change.
+     - Stage 1 of the pick makes a maintenance entry the only candidate of
+       its bank, also ahead of host requests over ``AGE_CAP``, where the
+       interface specification lets steps outrank only host requests younger
+       than ``AGE_CAP``. Patrol at INTERVAL 1 keeps a step pending in nearly
+       every bank, so host reads wait as long as patrol runs. In seed 134
+       three of the eight host reads of flipped lines were served only after
+       patrol stopped at the test's limit of 2,000 cycles, and patrol, at
+       about 0.5 steps per cycle per group, read lines never written beyond
+       the 384-line region. The demand scrubs themselves meet the bound of
+       the Scrub section of the interface specification. Each request
+       waited 3 to 89 cycles for the port (89 when the request register held
+       a patrol step waiting for a maintenance read entry), its RD went 20
+       to 212 cycles after the request and its data 24 cycles later, its
+       write-back waited 3 to 478 cycles for a batch (the long waits once
+       patrol read unwritten lines, which leave no write-backs, so batches
+       started on the age cap) and its WR went 127 to 682 cycles after the
+       request. Letting over-age host requests take their turn by age with
+       every maintenance entry cured it (every demand scrub written back
+       about 1,380 cycles after the host reads, though patrol still passed
+       the region), but it cut the walk of test_rebuild_share_mix seed 1 at
+       SHARE 64 to 0.1746 and 0.1799 lines per cycle against 0.2500, with no
+       maintenance read entry free in 82% of the cycles, so it was
+       withdrawn. Keeping walk steps first and letting only scrub steps take
+       their turn with over-age host requests has not been tried. The
+       written region or the patrol interval of the test must change as
+       well, because patrol at INTERVAL 1 runs at the data-bus limit.
    * - test_ms2_last_writeback seed 142
      - The population has one rank with a single bank. The group turns back
        to read mode in the cycle in which the walk's last write-back goes out

@@ -424,15 +424,10 @@ write-backs drained in between.
 
 Steps are admitted at a bounded rate (the walk by its token bucket, scrub by
 its interval), so their entries outrank host requests younger than
-``age_cap`` in both pick stages. In stage 1 a maintenance entry counts as
-over the age cap, so the oldest of the bank's maintenance entries and
-over-age host requests is its only candidate, and in stage 2 it carries the
-over-age class. A step's read therefore waits only for bank timing and for
-host requests of its bank that are over the age cap, and its write-back only
-for the next write batch, never behind a full host queue. The over-age host
-requests keep their turn because patrol at a short interval keeps a step
-pending in nearly every bank. With patrol at INTERVAL 1 and maintenance
-entries always first, a host read waited for as long as patrol ran.
+``age_cap`` in both pick stages. In stage 1 a maintenance entry is the only
+candidate of its bank, and in stage 2 it carries the over-age class. A
+step's read therefore waits only for bank timing, and its write-back only for
+the next write batch, never behind a full host queue.
 
 The data buffer is 128 lines of 2048 bits behind ``sf_ram_1r1w``. ``sf_issue``
 reads it with ``mdb_rd_en_i`` and gets the line in the next cycle.

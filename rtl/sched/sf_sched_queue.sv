@@ -265,20 +265,19 @@ module sf_sched_queue
   assign hit_pend = pend & hit_q;
 
   // Maintenance entries sit above the host entries, and their rate is already capped by the
-  // walk's token bucket and the scrub interval. They count as over the age cap, so they go ahead
-  // of every younger host request in their bank, because a step that waits its turn behind a
-  // full queue holds its maintenance slot for hundreds of cycles and the walk falls far short of
-  // its share. Host requests over the cap still take their turn by age among them. Patrol at a
-  // short interval keeps a step pending in nearly every bank, and would otherwise hold host
-  // reads back for as long as it runs.
+  // walk's token bucket and the scrub interval. They go first in their bank and count as over
+  // the age cap, because a step that waits its turn behind a full queue holds its maintenance
+  // slot for hundreds of cycles and the walk falls far short of its share.
   localparam int unsigned HostDepth = N - MaintN;
 
   logic [N-1:0] maint;
+  logic [N-1:0] maint_elig;
   logic [N-1:0] aged;
 
   for (genvar e = 0; e < N; e++) begin : g_maint
     assign maint[e] = e >= HostDepth;
   end
+  assign maint_elig = elig & maint;
 
   // Other entries of the same bank: the older ones are row e of the matrix, the younger ones
   // its column e. Stale bits of retired entries are masked by the valid bit in every use.
@@ -295,9 +294,10 @@ module sf_sched_queue
     logic older_elig;
     logic bank_hit;
     logic bank_over;
+    logic bank_maint;
     logic oldest_hit;
     logic oldest;
-    logic oldest_over;
+    logic oldest_maint;
     logic cand_col;
     logic cand_row;
     logic open;
@@ -312,13 +312,17 @@ module sf_sched_queue
     assign bank_over      = over[e] || |(over & same_bank[e]);
     assign oldest_hit     = hit_elig[e] && !older_hit;
     assign oldest         = elig[e] && !older_elig;
-    assign oldest_over    = over[e] && !(|(over & older_q[e]));
+    assign bank_maint     = maint_elig[e] || |(maint_elig & same_bank[e]);
+    assign oldest_maint   = maint_elig[e] && !(|(maint_elig & older_q[e]));
 
-    // Maintenance entries and over-age requests go first in their bank, oldest first, then row hits
+    // A maintenance entry in the bank goes first, then an over-age request, then row hits
     always_comb begin
-      if (bank_over) begin
-        cand_col = oldest_over && hit_elig[e];
-        cand_row = oldest_over && !hit_elig[e];
+      if (bank_maint) begin
+        cand_col = oldest_maint && hit_elig[e];
+        cand_row = oldest_maint && !hit_elig[e];
+      end else if (bank_over) begin
+        cand_col = oldest && hit_elig[e];
+        cand_row = oldest && !hit_elig[e];
       end else begin
         cand_col = oldest_hit;
         cand_row = oldest && !hit_elig[e] && !bank_hit;
