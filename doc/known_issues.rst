@@ -247,7 +247,7 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - test_ms2_last_writeback seed 142
      - The population has one rank with a single bank. The group turns back
        to read mode in the cycle in which the walk's last write-back goes out
-       (cycle 5718 in group 0), with 99 reads pending, but no read can take
+       (cycle 4528 in both groups), with 99 reads pending, but no read can take
        a row command until the write recovery of that write and ``rp`` have
        passed, so the first RD is picked 33 cycles after the WR (20, 7 and 6
        cycles of ``wr``, ``rp`` and ``rcd``). The write-CRC alert, at its
