@@ -1024,6 +1024,17 @@ A dropped request does not enter the filter. The filter is not cleared when
 a scrub completes, so a line read again with the same correction is scrubbed
 again only after 16 other lines of its group have been queued.
 
+A queued demand scrub goes to the maintenance port ahead of patrol, as soon as
+the patrol step that may hold the port's request register has been taken. Its
+read then ranks with the other maintenance steps of its bank, and its
+write-back leaves in the first write batch after its data returns. That batch
+starts at the latest ``SCHED_CTRL.AGE_CAP`` cycles after the data, because the
+oldest waiting write-back arrived no later. While the hosts send the group no
+requests other than the reads that asked for the scrubs, the WR of a demand
+scrub therefore goes out within ``SCHED_CTRL.AGE_CAP`` + 512 cycles of its
+request being queued, 1,024 cycles at the reset value of 512, whatever the
+patrol interval.
+
 Scrub counters
 ~~~~~~~~~~~~~~
 

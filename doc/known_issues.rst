@@ -146,8 +146,11 @@ Not yet verified or measured
      - The last ``.ci/run`` on eight cores built every bench and the
        top-level suite with coverage on and measured 98.7% of lines and
        97.5% of branches over the whole RTL, and 111 of 113 cover points.
-       ``DemandBeforePatrol`` is hit only by test_demand_before_patrol,
-       which fails (see below). ``Unblamed_C`` is hit by the decoder
+       ``DemandBeforePatrol`` is hit only by test_demand_before_patrol.
+       Its condition is reached in seed 134 (demand scrubs of group 0 taken
+       while patrol offers a step), but the test fails (see below), and a
+       failing test stops on ``$fatal`` before its coverage data is
+       written. ``Unblamed_C`` is hit by the decoder
        bench's RAIM vectors, which failed in that run because the vector
        generator still packed a 7-bit slot field. In the next run, with the
        generator mended, the decoder bench passed and hit it 142 times.
@@ -215,25 +218,47 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
      - SHARE 64 walks 0.2513 and 0.2510 against 0.2500 with the bus 73% to
        74% busy, against 80% (see above).
    * - test_demand_before_patrol seed 134
-     - With the step table of 128, patrol at INTERVAL 1 makes about 0.27
-       steps per cycle per group (1,127 steps in 4,096 cycles with
-       ``+sched_stats``, the table full in 16% of the cycles), about twice
-       the rate of the table of 64. Patrol then passes the test's written
-       region inside the 2,000-cycle limit and reads lines never written as
-       UE, which floods the error log, and the demand scrubs of the four host
-       lines per group are not all written back within the limit. Whether
-       the demand steps wait behind patrol for table entries, or the region
-       of the test is only too small for the faster patrol, has not been
-       found.
+     - Stage 1 of the pick makes a maintenance entry the only candidate of
+       its bank, also ahead of host requests over ``AGE_CAP``, where the
+       interface specification lets steps outrank only host requests younger
+       than ``AGE_CAP``. Patrol at INTERVAL 1 keeps a step pending in nearly
+       every bank, so host reads wait as long as patrol runs. In seed 134
+       three of the eight host reads of flipped lines were served only after
+       patrol stopped at the test's limit of 2,000 cycles, and patrol, at
+       about 0.5 steps per cycle per group, read lines never written beyond
+       the 384-line region. The demand scrubs themselves meet the bound of
+       the Scrub section of the interface specification. Each request
+       waited 3 to 89 cycles for the port (89 when the request register held
+       a patrol step waiting for a maintenance read entry), its RD went 20
+       to 212 cycles after the request and its data 24 cycles later, its
+       write-back waited 3 to 478 cycles for a batch (the long waits once
+       patrol read unwritten lines, which leave no write-backs, so batches
+       started on the age cap) and its WR went 127 to 682 cycles after the
+       request. Letting over-age host requests take their turn by age with
+       every maintenance entry cured it (every demand scrub written back
+       about 1,380 cycles after the host reads, though patrol still passed
+       the region), but it cut the walk of test_rebuild_share_mix seed 1 at
+       SHARE 64 to 0.1746 and 0.1799 lines per cycle against 0.2500, with no
+       maintenance read entry free in 82% of the cycles, so it was
+       withdrawn. Keeping walk steps first and letting only scrub steps take
+       their turn with over-age host requests has not been tried. The
+       written region or the patrol interval of the test must change as
+       well, because patrol at INTERVAL 1 runs at the data-bus limit.
    * - test_ms2_last_writeback seed 142
-     - With the hosts reading only, no host RD issues in either group
-       between the walk's last write-back and its write-CRC alert, which
-       comes 33 cycles after the WR with the latest legal alert timing. The
-       next RD comes 189 cycles after the WR, after the retry. The case of
-       design review row MS-2, an alert after the group is back in read mode,
-       is therefore not reached. The returned write-back goes out again and
-       the rebuild completes HEALTHY, as it does with the hosts idle (seed
-       141).
+     - The population has one rank with a single bank. The group turns back
+       to read mode in the cycle in which the walk's last write-back goes out
+       (cycle 4528 in both groups), with 99 reads pending, but no read can take
+       a row command until the write recovery of that write and ``rp`` have
+       passed, so the first RD is picked 33 cycles after the WR (20, 7 and 6
+       cycles of ``wr``, ``rp`` and ``rcd``). The write-CRC alert, at its
+       latest 33 cycles after the WR, stops the picks in that same cycle and
+       the retry drops the RD. The retry and the returned write-back take
+       123 cycles, and the RD after it waits 33 cycles for the bank again,
+       which gives the 189 cycles. The scheduler holds no read. The case of
+       design review row MS-2, an alert after a RD of the read phase, needs a
+       population in which a read can reach another bank. The returned
+       write-back goes out again and the rebuild completes HEALTHY, as it
+       does with the hosts idle (seed 141).
 
 Specification questions
 =======================

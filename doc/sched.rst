@@ -51,9 +51,10 @@ issue stage, the host and the data path see the same ports from a reduced
 scheduler and need no parameters of their own. The host write side takes the
 write buffer's depth because a host write uses the entry of its buffer slot. A
 reduced scheduler of 16 reads, 8 writes, 4 maintenance read and write entries
-and 8 steps elaborates in Yosys and lints clean in Verilator. Note that below
-50 steps the write-back trigger can't be reached, so write-backs then go out
-with host batches or on the age cap.
+and 8 steps elaborates in Yosys and lints clean in Verilator. The write-back
+trigger follows the step depth. It is 50, or half the step table when that is
+fewer, so the reduced scheduler starts a batch at 4 waiting write-backs, which
+it can reach.
 A host write uses the entry whose index equals its write data buffer slot, so
 the slot goes back to ``sf_host`` (``wdb_free_valid_o``) in the cycle after the
 write retires. Host reads take the lowest free entry.
@@ -218,7 +219,8 @@ these holds:
 
 * the pending host writes reach ``wr_hi_wm``,
 * the write-backs waiting in the step table, together with the maintenance
-  writes pending outside a batch, reach the write-back trigger (50),
+  writes pending outside a batch, reach the write-back trigger (50 with the
+  step table of 128),
 * a write in the queue, or the oldest write-back waiting in the step table,
   has waited longer than ``age_cap``,
 * the reads are down to a trickle (see below).
@@ -237,6 +239,20 @@ write-back of the batch has been picked. Stage 1
 leaves writes outside the batch out of its candidates, and stage 2 masks them
 again because stage-1 results are a cycle old. Writes returned by a retry are
 always open.
+
+Read mode starts in the cycle in which the batch's last WR goes out, but the
+first read still waits for its bank. A read to a bank that the batch closed
+with auto-precharge waits for the write recovery of that bank and ``rp``
+before its ACT, and ``rcd`` before its RD. With one bank per rank, for
+example, every pending read waits for the bank of the last WR, so at
+DDR5-6400 (``wr`` 20, ``rp`` 7 and ``rcd`` 6 cycles) the first RD goes 33
+cycles after the last WR, although ``wtr_l`` alone would allow a read of
+another bank after 12. A write-CRC alert on that last WR at 33 cycles, the
+latest that a write data latency of 19 and an alert delay of 12 give, then
+stops the picks in the cycle of that first RD, and the retry drops it. The
+retry and the returned WR add about 120 cycles, and the RD after the
+returned WR waits 33 cycles again, so the next RD at the PHY comes 189
+cycles after the first WR.
 
 A batch may count more write-backs than there are maintenance write entries.
 Its write-backs then wait at the head of the table until an entry frees, and
@@ -391,11 +407,20 @@ write enqueued one cycle after the drain finds the write-back in the queue and
 waits for it.
 
 The age of the oldest waiting write-back is the stamp's distance to the
-current cycle, which wraps after 65,536 cycles. Each step therefore also
-counts the half-periods of the stamp (every 32,768 cycles) that pass while its
-write-back waits, up to two. With two it counts as older than any age cap, so
-its age saturates and a long quiesce or self-refresh can't make a waiting
-write-back look young again.
+current cycle, which wraps after 65,536 cycles. We therefore also count the
+half-periods of the stamp (every 32,768 cycles) that the waiting write-backs
+see. A write-back that has seen two counts as older than any age cap, so its
+age saturates and a long quiesce or self-refresh can't make it look young
+again. Because write-backs leave the queue in arrival order, those that have
+seen at least one half-period, and those that have seen two, are always the
+oldest ones of the queue. Two counts of them are kept instead of one per step.
+At a half-period the first count takes every waiting write-back and the
+second takes the first count, and each count loses one when the head leaves
+while it is not zero. The head has seen two half-periods exactly when the
+second count is not zero. For example, with 10 write-backs waiting at a
+half-period and 4 more arriving before the next one, the counts are 10 and 0
+after the first half-period and 14 and 10 after the second, less the
+write-backs drained in between.
 
 Steps are admitted at a bounded rate (the walk by its token bucket, scrub by
 its interval), so their entries outrank host requests younger than
