@@ -8,7 +8,8 @@ mkdir -p "$build"
 
 if ! verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     --top-module tb_host -Mdir "$build/obj" \
-    -f "$SF_ROOT/rtl/common/common.f" -f "$SF_ROOT/rtl/host/host.f" "$SF_ROOT/dv/unit/host/tb_host.sv" \
+    -f "$SF_ROOT/rtl/common/common.f" -f "$SF_ROOT/rtl/host/host.f" \
+    "$SF_ROOT/dv/unit/host/tb_host_setup_pkg.sv" "$SF_ROOT/dv/unit/host/tb_host.sv" \
     > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "FAIL host_build"
@@ -44,7 +45,8 @@ if [ -z "${RUN_ONLY:-}" ] || [ "$RUN_ONLY" = host_return_bound ]; then
   log="$build/return.log"
   if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb_host_return \
       -Mdir "$build/obj_return" -f "$SF_ROOT/rtl/common/common.f" -f "$SF_ROOT/rtl/host/host.f" \
-      "$SF_ROOT/dv/unit/host/tb_host_return.sv" > "$build/build_return.log" 2>&1 \
+      "$SF_ROOT/dv/unit/host/tb_host_setup_pkg.sv" "$SF_ROOT/dv/unit/host/tb_host_return.sv" \
+      > "$build/build_return.log" 2>&1 \
       && "$build/obj_return/Vtb_host_return" > "$log" 2>&1 && grep -q '^PASS' "$log"; then
     echo "PASS host_return_bound"
     passed=$((passed + 1))

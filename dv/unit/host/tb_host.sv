@@ -3,6 +3,7 @@
 
 module tb_host;
   import sf_pkg::*;
+  import tb_host_setup_pkg::*;
 
   localparam int unsigned IdW        = 8;
   localparam int unsigned Lines      = 64;
@@ -832,17 +833,8 @@ module tb_host;
     host_cfg          = '0;
     host_cfg.rd_floor = '0;
     host_cfg.rd_cap = {8'd6, 8'd3, 8'd16, 8'd40};
-    pop_cfg           = '0;
-    pop_cfg.bg_log2   = 2'd3;
-    pop_cfg.bank_log2 = 2'd2;
-    pop_cfg.row_bits  = 5'd16;
-    map_cfg           = '0;
-    map_cfg.group_sel = 6'd0;
-    map_cfg.rank_sel  = {6'd32, 6'd31};
-    for (int i = 0; i < 3; i++) map_cfg.bg_sel[i] = 6'(1 + i);
-    for (int i = 0; i < 2; i++) map_cfg.bank_sel[i] = 6'(11 + i);
-    for (int i = 0; i < 7; i++) map_cfg.col_sel[i] = 6'(4 + i);
-    for (int i = 0; i < 18; i++) map_cfg.row_sel[i] = 6'(13 + i);
+    pop_cfg           = bench_population();
+    map_cfg           = bench_address_map();
     map_cfg.bg_xor[0]   = 18'h00003;
     map_cfg.bank_xor[1] = 18'h00010;
 

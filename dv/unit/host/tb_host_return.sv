@@ -4,6 +4,7 @@
 
 module tb_host_return;
   import sf_pkg::*;
+  import tb_host_setup_pkg::*;
 
   localparam int unsigned IdWidth = 8;
   localparam int unsigned ReturnLatency = 12;
@@ -154,17 +155,8 @@ module tb_host_return;
     host_cfg          = '0;
     host_cfg.rd_floor = {NumPorts{8'd16}};
     host_cfg.rd_cap   = {NumPorts{8'd80}};
-    pop_cfg           = '0;
-    pop_cfg.bg_log2   = 2'd3;
-    pop_cfg.bank_log2 = 2'd2;
-    pop_cfg.row_bits  = 5'd16;
-    map_cfg           = '0;
-    map_cfg.group_sel = 6'd0;
-    map_cfg.rank_sel  = {6'd32, 6'd31};
-    for (int i = 0; i < 3; i++) map_cfg.bg_sel[i] = 6'(1 + i);
-    for (int i = 0; i < 2; i++) map_cfg.bank_sel[i] = 6'(11 + i);
-    for (int i = 0; i < 7; i++) map_cfg.col_sel[i] = 6'(4 + i);
-    for (int i = 0; i < 18; i++) map_cfg.row_sel[i] = 6'(13 + i);
+    pop_cfg           = bench_population();
+    map_cfg           = bench_address_map();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
