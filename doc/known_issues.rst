@@ -171,9 +171,12 @@ Not yet verified or measured
        Every other row was killed by its named run in the last ``.ci/run``.
        Row 46 (a write-back met in the enqueue stage marked as issued) has
        survived collide_24 since write batches stopped ending while one of
-       their write-backs is unpicked, because the read that met it can no
-       longer go out first. It is listed as a known survivor until an
-       equivalence proof or a test settles it. Of the scheduler's rows, 8
+       their write-backs is unpicked, because that run's host writes keep
+       nearly every batch in write mode until the write-back's WR. The
+       scheduler bench's collide_read_only_24 run sends reads only, so that a
+       batch of a single write-back ends before its WR, and it kills the row.
+       That was checked for row 46 alone, not yet in a whole ``make mutants``
+       run. Of the scheduler's rows, 8
        (waived), 13, 31, 32, 33, 46 and 47 were run again after that change
        and the others not. Rows 31 and 32 moved onto rewritten lines with their
        operators when the step table was added (see the planted-fault

@@ -86,6 +86,11 @@ done
 # enqueue stage, and must not go out before it
 run collide_24 +mode=random +seed=24 +verilator+seed+24 +cycles=10000 +collide
 
+# The same with reads only and a step every 100 cycles: a batch of one write-back ends before its
+# WR, and a read that met it in the enqueue stage waits through the next read phase
+run collide_read_only_24 +mode=random +seed=24 +verilator+seed+24 +cycles=10000 +collide \
+  +rd_rate=40 +wr_rate=0 +mnt_rate=1 +age_cap=128
+
 # Power-down and self-refresh programmed before enable, which holds them off
 for seed in 16 17; do
   run "late_enable_${seed}" +mode=random +seed=${seed} +verilator+seed+${seed} +cycles=10000 +late_enable=3000

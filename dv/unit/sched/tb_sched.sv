@@ -258,6 +258,11 @@ module tb_sched;
   longint waiting[$];
   int     drain_collisions;
   longint enq_read_line_q;
+
+  // Write-backs that a read met in the enqueue stage, and how many of them a batch left unissued
+  bit     met_writeback[int];
+  int     met_left_behind;
+  bit     write_mode_seen_q;
   longint rd_line_now;
   int     enq_read_slot_q;
   int     rd_slot_now;
@@ -1299,10 +1304,23 @@ module tb_sched;
       last_write[line]          = next_uid;
       // A host read of the line in the enqueue stage, or accepted in this cycle, is younger
       if (enq_read_line_q == line) rds[enq_read_slot_q].blocker = next_uid;
+      if (enq_read_line_q == line) met_writeback[next_uid] = 1'b1;
       if (rd_line_now == line) rds[rd_slot_now].blocker = next_uid;
       next_uid++;
       steps[line].expect_result = steps[line].ue ? MNT_UE : MNT_WRITTEN;
     end
+  endtask
+
+  // A batch can end before the WR of a write-back it took, which then waits for the next batch.
+  // A read that met that write-back in the enqueue stage must wait for it through the read phase.
+  task automatic check_left_behind();
+    if (write_mode_seen_q && !u_sched.write_mode_q) begin
+      foreach (met_writeback[uid]) begin
+        if (wr_state[uid] == 0) met_left_behind++;
+      end
+      met_writeback.delete();
+    end
+    write_mode_seen_q = u_sched.write_mode_q;
   endtask
 
   task automatic on_edge();
@@ -1312,6 +1330,7 @@ module tb_sched;
     end
     observe_col();
     observe_drain();
+    check_left_behind();
     if (aged) check_read_phase();
     if (row_cmd.op == ROW_PDE) begin
       check_rank_idle(row_cmd.rank, "PDE");
@@ -1501,6 +1520,7 @@ module tb_sched;
     real    util;
     real    act_rate;
     real    bound;
+    int     age_cap;
 
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
@@ -1516,6 +1536,8 @@ module tb_sched;
     collide_line = 0;
     collide_writes = 0;
     drain_collisions = 0;
+    met_left_behind = 0;
+    write_mode_seen_q = 1'b0;
     enq_read_line_q = -1;
     rd_line_now = -1;
     enq_read_slot_q = -1;
@@ -1676,6 +1698,12 @@ module tb_sched;
       if (num_ranks > 1) scfg.sr_req[num_ranks-1] = 1'b1;
     end
 
+    // Request rates and the age cap of a run may be set by hand
+    void'($value$plusargs("rd_rate=%d", rd_rate));
+    void'($value$plusargs("wr_rate=%d", wr_rate));
+    void'($value$plusargs("mnt_rate=%d", mnt_rate));
+    if ($value$plusargs("age_cap=%d", age_cap)) scfg.age_cap = 12'(age_cap);
+
     $display("sched bench: mode %s ranks %0d bgs %0d banks %0d policy %s same_bank %0d alert_window %0d",
              mode, num_ranks, num_bgs, num_banks, scfg.page_policy.name(), rcfg.same_bank, alert_window);
     $display("timing: rcd %0d rp %0d ras %0d rc %0d rrd %0d/%0d faw %0d ccd %0d/%0d/%0d wtr %0d/%0d rtw %0d rtr %0d wr %0d rtp %0d refi %0d rfc %0d/%0d",
@@ -1782,7 +1810,11 @@ module tb_sched;
       $display("RESULT reads_of_waiting_lines=%0d writes_to_waiting_lines=%0d drains_met_by_read=%0d",
                collisions, collide_writes, drain_collisions);
       if (drain_collisions == 0) fail("no read met a write-back in the cycle of its drain");
-      if (collide_writes == 0) fail("no host write went to a waiting line");
+      if (collide_writes == 0 && wr_rate > 0) fail("no host write went to a waiting line");
+      // Without host writes a batch often holds a single write-back, and it ends one cycle after
+      // that write-back takes its write entry, before its WR
+      $display("RESULT met_writebacks_left_behind=%0d", met_left_behind);
+      if (wr_rate == 0 && met_left_behind == 0) fail("no batch left behind a write-back that a read met");
     end
     if (mode == "closed") begin
       $display("RESULT act_rate=%0.3f bound=%0.3f ratio=%0.3f", act_rate, bound, act_rate / bound);
