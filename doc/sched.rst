@@ -551,7 +551,7 @@ Results
 =======
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 27 fixed seeds with ``+verilator+rand+reset+2``. The sparse and
+and runs 28 fixed seeds with ``+verilator+rand+reset+2``. The sparse and
 throughput runs take 20,000 cycles, the random runs 14,000 and the retry,
 ``retry_write``, ``collide``, ``late_enable``, ``aged`` and ``onebg`` runs
 10,000.
@@ -576,7 +576,14 @@ for its WR. One host write in eight goes to the line of a waiting write-back,
 which must then be dropped. The testbench sees the drain in the scheduler's
 maintenance unit and decides from its own record of host writes whether the
 write-back is dirty. The run fails when no read met a drain or no host write
-went to a waiting line. The ``late_enable`` runs hold ``CTRL.ENABLE``
+went to a waiting line. The ``collide_read_only_24`` run is the same with
+reads only (in 40% of cycles), a maintenance step in 1% of cycles and an age
+cap of 128. A batch then often holds a single write-back, and the group leaves
+write mode one cycle after that write-back takes its write entry, before its
+WR, so the write-back waits for the next batch. The run fails unless such a
+batch left behind a write-back that a read had met in the enqueue stage, and
+that read must wait for it through the read phase.
+The ``late_enable`` runs hold ``CTRL.ENABLE``
 clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
 
@@ -598,7 +605,7 @@ masks of the hazard state held clear, ``onebg_26`` flags an ACT one cycle after
 another ACT of its bank group in cycle 4, and with the rank commands left
 unfiltered it flags a PREab two cycles after a RD against an RTP of four.
 
-All 27 runs end with zero timing violations and zero scoreboard errors, every
+All 28 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
 acknowledge every bank was closed and no column command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four
