@@ -373,6 +373,14 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
   localparam int HostLines = 4;
   localparam int Limit     = 2000;
 
+  // Column commands to the host lines on the reference channel, for the account
+  bit         watching;
+  dram_addr_t watched_addr[$];
+  int         watched_group[$];
+  longint     host_read_at[$];
+  longint     scrub_read_at[$];
+  longint     write_at[$];
+
   function new();
     super.new("test_demand_before_patrol");
     watchdog = 250000;
@@ -382,6 +390,49 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     super.configure();
     env.fw.demand     = 1;
     env.fw.demand_cap = 16;
+  endfunction
+
+  // The first RD of a host line is the host read, the second its demand scrub
+  local function void watch();
+    int         chan;
+    phy_col_t   col;
+    dram_addr_t addr;
+    chan = reference_channel(-1);
+    for (int g = 0; g < 2; g++) begin
+      col = env.phy_vif[chan].col[g];
+      if (col.op != COL_RD && col.op != COL_WR) continue;
+      addr      = '0;
+      addr.rank = col.rank;
+      addr.bg   = col.bg;
+      addr.bank = col.bank;
+      addr.col  = col.col;
+      addr.row  = RowWidth'(env.phy[chan].dimm[g].bank_row[col.rank][col.bg][col.bank]);
+      foreach (watched_addr[i]) begin
+        if (watched_group[i] != g || watched_addr[i] != addr) continue;
+        if (col.op == COL_WR && write_at[i] < 0) write_at[i] = env.now();
+        else if (col.op == COL_RD && host_read_at[i] < 0) host_read_at[i] = env.now();
+        else if (col.op == COL_RD && scrub_read_at[i] < 0) scrub_read_at[i] = env.now();
+      end
+    end
+  endfunction
+
+  // Cycles from the host reads' start, or -1
+  local function longint since(longint at, longint start);
+    return (at < 0) ? -1 : at - start;
+  endfunction
+
+  local function void print_account(bit [39:0] host[$], sf_axi_txn reads[$], longint start);
+    longint late;
+    $display("demand scrub account, AGE_CAP %0d, limit %0d cycles from the host reads", env.fw.age_cap, Limit);
+    foreach (host[i]) begin
+      late = (write_at[i] < 0) ? -1 : write_at[i] - start - Limit;
+      $display("demand scrub of line %0h (group %0d): host RD %0d, asked at the host R %0d, scrub RD %0d, written back %0d cycles after the host reads were sent, %0d cycles from asked to written back, %s",
+               host[i], watched_group[i], since(host_read_at[i], start), since(reads[i].first_r_time, start),
+               since(scrub_read_at[i], start), since(write_at[i], start),
+               (write_at[i] < 0 || reads[i].first_r_time < 0) ? -1 : write_at[i] - reads[i].first_r_time,
+               (write_at[i] < 0) ? "never written back" :
+               (late > 0) ? $sformatf("%0d cycles past the limit of %0d", late, Limit) : "within the limit");
+    end
   endfunction
 
   task body();
@@ -440,6 +491,21 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     snapshot();
     begin_phase();
     track(1);
+    foreach (host[i]) begin
+      watched_addr.push_back(host_addr[i]);
+      watched_group.push_back(host_group[i]);
+      host_read_at.push_back(-1);
+      scrub_read_at.push_back(-1);
+      write_at.push_back(-1);
+    end
+    fork
+      forever begin
+        @(posedge env.sys.clk);
+        #1;
+        if (watching && env.sys.rst_n) watch();
+      end
+    join_none
+    watching = 1;
 
     // Patrol offers a step every cycle from here on, so every demand scrub meets one
     patrol(1);
@@ -457,6 +523,8 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     env.fw.wait_idle();
     env.wait_cycles(200);
     env.fw.wait_idle();
+    watching = 0;
+    print_account(host, reads, start);
     if (!done)
       sf_tb_report::error($sformatf("demand scrubs not all written back within %0d cycles of patrol at INTERVAL 1",
                                     Limit));
