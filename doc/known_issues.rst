@@ -151,6 +151,13 @@ Not yet verified or measured
        bench's RAIM vectors, which failed in that run because the vector
        generator still packed a 7-bit slot field. In the next run, with the
        generator mended, the decoder bench passed and hit it 142 times.
+   * - Saturating write-back age
+     - No test catches a write-back age that wraps after 2^16 cycles.
+       test_wb_age_self_refresh holds patrol write-backs across a
+       self-refresh of 2^16 + 600 cycles, but it passes also on a copy of
+       the RTL without the saturation, because the held write-backs go out
+       right after SRX (136 cycles, just past tXS) whatever their age, also
+       after a self-refresh of only 3,093 cycles with AGE_CAP 4095.
    * - Setup timing with wires
      - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
        placement, where wires have no length and the schedulers enter the
@@ -215,25 +222,29 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
      - SHARE 64 walks 0.2513 and 0.2510 against 0.2500 with the bus 73% to
        74% busy, against 80% (see above).
    * - test_demand_before_patrol seed 134
-     - With the step table of 128, patrol at INTERVAL 1 makes about 0.27
-       steps per cycle per group (1,127 steps in 4,096 cycles with
-       ``+sched_stats``, the table full in 16% of the cycles), about twice
-       the rate of the table of 64. Patrol then passes the test's written
-       region inside the 2,000-cycle limit and reads lines never written as
-       UE, which floods the error log, and the demand scrubs of the four host
-       lines per group are not all written back within the limit. Whether
-       the demand steps wait behind patrol for table entries, or the region
-       of the test is only too small for the faster patrol, has not been
-       found.
+     - The demand scrubs are late because their host reads are. With patrol
+       at INTERVAL 1 the host reads of the eight flipped lines issue their RD
+       525 to 2,044 cycles after they were sent, although AGE_CAP is 512 and
+       the specification puts maintenance steps ahead only of host requests
+       younger than AGE_CAP. From a host read's first R beat to its demand
+       scrub's WR takes 127 to 682 cycles. Four of the eight WRs come 106 to
+       197 cycles past the test's 2,000-cycle limit, each behind a host RD
+       that issued 1,493 to 2,044 cycles after it was sent. Patrol then runs
+       past the written region (1,410 and 1,396 lines per group) and reads
+       lines never written as UE, which floods the error log. The
+       specification bounds no demand scrub from request to write-back, so
+       the test's limit stays.
    * - test_ms2_last_writeback seed 142
-     - With the hosts reading only, no host RD issues in either group
-       between the walk's last write-back and its write-CRC alert, which
-       comes 33 cycles after the WR with the latest legal alert timing. The
-       next RD comes 189 cycles after the WR, after the retry. The case of
-       design review row MS-2, an alert after the group is back in read mode,
-       is therefore not reached. The returned write-back goes out again and
-       the rebuild completes HEALTHY, as it does with the hosts idle (seed
-       141).
+     - The specification's alert window cannot reach the case of design
+       review row MS-2, an alert after the group is back in read mode. A write-CRC
+       alert must rise at most ``ALERT_WINDOW`` cycles (32 here, the largest
+       legal value) after its WR, and the test raises it one cycle after the
+       first RD of the group that follows the walk's last write-back. With
+       the hosts reading only, that RD comes 189 cycles after the WR in both
+       groups, after the retry, so the alert rises at the window's end, 32
+       cycles after the WR, with no RD in between. The returned write-back
+       goes out again, the rebuild completes HEALTHY and every line equals
+       the reference, as with the hosts idle (seed 141).
 
 Specification questions
 =======================

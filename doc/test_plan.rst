@@ -203,15 +203,20 @@ test_pt3_walk_tail           a walk at SHARE 64 with the hosts idle (odd seeds) 
 test_ms2_last_writeback      the smallest population walked to its end at SHARE 64 with the hosts
                              idle (odd seeds) or reading only (even seeds). In each group a
                              write-CRC error is aimed at the walk's last write-back, the first WR
-                             of the one line not yet written back. The age cap starts that batch,
-                             and with ``WRDATA_LAT`` 19, ``ALERT_WINDOW`` 32 and the latest legal
-                             CRC alert the alert comes after the group has gone back to reads,
-                             which with the hosts reading must show as a host RD between the WR
-                             and the alert in some group. The write-back must be sent again, and
-                             the rebuild must end within
-                             ``8 * lines + 4 * AGE_CAP + 8 * ALERT_WINDOW + 4000`` cycles with
-                             REBUILD_DONE, HEALTHY and ``WALK_POS`` all ones. Every line then holds
-                             its host data or the zero fill on every DIMM and pool lines read back.
+                             of the one line not yet written back. The age cap starts that batch.
+                             The DIMM drops the write data, and the test raises the alert (1 to 12
+                             cycles long) one cycle after the first RD of that group that follows
+                             the WR, as long as that is no later than ``ALERT_WINDOW`` cycles after
+                             the WR, and otherwise exactly ``ALERT_WINDOW`` cycles after it. With
+                             ``WRDATA_LAT`` 19 and ``ALERT_WINDOW`` 32 that is an ``L_CRC`` of at
+                             most 12. With the hosts reading, a host RD must issue between the WR
+                             and the alert in some group, so the alert meets a group back in read
+                             mode. The write-back must be sent again, and the rebuild must end
+                             within ``8 * lines + 4 * AGE_CAP + 8 * ALERT_WINDOW + 4000`` cycles
+                             with REBUILD_DONE, HEALTHY and ``WALK_POS`` all ones. Every line then
+                             holds its host data or the zero fill on every DIMM and pool lines read
+                             back. The test prints, per group, when the alert was raised and why,
+                             and when the first RD came.
 test_ms3_second_kill         a firmware kill of a second channel while the walk at SHARE 64 has
                              steps between their RD and WR (at least one per group), under host
                              reads and writes of lines outside the walked region. Every walked line
@@ -240,7 +245,17 @@ test_wb_age_self_refresh     two ranks and AGE_CAP 4095. Patrol steps over the f
                              and SRE, and after SRX. At least one write-back must still wait at
                              SRE (the test stops there otherwise), every held one must go out
                              exactly once and within ``XS + 4 * ALERT_WINDOW + 256`` cycles of
-                             SRX, and every line reads back its data.
+                             SRX, and every line reads back its data. ``+SRX_AFTER`` moves SRX.
+                             The test was run against a copy of the RTL whose oldest waiting
+                             write-back is over the cap only by its 16-bit stamp difference, as
+                             before the saturating age, and it passes there as well: 18
+                             write-backs held, the last one 136 cycles after SRX, the same as on
+                             the block (19 and 147 cycles with 40 host reads outstanding per port
+                             instead of 16). With SRX 3,093 cycles
+                             after the first held read, far below AGE_CAP, both send the held
+                             write-backs 136 cycles after SRX. The write-backs therefore leave
+                             right after SRX whatever their age, no self-refresh length makes
+                             the wrapped age matter, and this test does not catch a wrapping age.
 test_rb3_writeback_batch     host reads of other lines keep the groups in read mode while a rebuild
                              at SHARE 32 walks written lines, and a host write is sent 0 to 191
                              cycles after half of the walk reads. The WRs on the PHY sort each race
@@ -631,11 +646,17 @@ test_third_device_patrol     the same third device found by patrol. Counters, ``
                              PATROL_MISMATCH.
 test_demand_before_patrol    patrol at INTERVAL 1 over a written region, so a step is offered in
                              every cycle, and host reads of four flipped lines per group outside it.
-                             Every demand scrub is written back within 2,000 cycles and repairs its
-                             line, after n patrol steps of a group its first n lines in patrol order
-                             have each been read and written back once, the counters and ``DEV_CE``
-                             equal the model, and the log holds one CE per host read and per demand
-                             scrub and none from patrol.
+                             Every demand scrub is written back within 2,000 cycles of the host
+                             reads and repairs its line, after n patrol steps of a group its first n
+                             lines in patrol order have each been read and written back once, the
+                             counters and ``DEV_CE`` equal the model, and the log holds one CE per
+                             host read and per demand scrub and none from patrol. The test prints an
+                             account of every demand scrub: the cycles of the host RD, its first R
+                             beat, the scrub RD and the WR, counted from the host reads, and how far
+                             a late WR is past the limit. The specification bounds no demand scrub
+                             from request to write-back (its Scrub section gives only the port
+                             order, walk before demand before patrol), so 2,000 cycles is the test's
+                             own limit.
 test_scrub_quiesce           a slower timing set committed while patrol offers a step every cycle,
                              then the fast set. The commit completes and reads back, patrol resumes
                              with no line skipped or read twice, every visited line is written back

@@ -31,6 +31,12 @@ class test_ms2_last_writeback extends test_rebuild_full;
   longint next_read[2]   = '{-1, -1};
   int     line_writes[2];
 
+  // Alert pulses driven by the test, per channel
+  int     pulse_length;
+  longint raised_time[2] = '{-1, -1};
+  bit     raised_on_read[2];
+  longint pulse_until[5] = '{-1, -1, -1, -1, -1};
+
   function new();
     super.new();
     name          = "test_ms2_last_writeback";
@@ -38,8 +44,10 @@ class test_ms2_last_writeback extends test_rebuild_full;
     watchdog      = 400000;
   endfunction
 
-  // The write-CRC alert as late as the longest window allows, so that it comes well after the
-  // batch of the last write-back has ended
+  // The DIMM drops the aimed write data without a pulse of its own, and the test raises the
+  // alert itself: one cycle after the first RD of the group that follows the WR, or at the last
+  // cycle that ALERT_WINDOW allows when no RD comes before it. With WRDATA_LAT 19 and
+  // ALERT_WINDOW 32 that is an L_CRC of at most 12, as the DIMM models use.
   function void configure();
     super.configure();
     readers                  = !env.seed[0];
@@ -47,7 +55,8 @@ class test_ms2_last_writeback extends test_rebuild_full;
     env.dcfg.wrdata_lat      = 19;
     env.fw.alert_window      = 32;
     env.dcfg.crc_alert_delay = 12;
-    env.dcfg.crc_alert_pulse = 1 + int'($urandom % 12);
+    pulse_length             = 1 + int'($urandom % 12);
+    env.dcfg.crc_alert_pulse = 0;
     env.map.set_layout(env.dcfg.pop(), 0);
   endfunction
 
@@ -58,8 +67,21 @@ class test_ms2_last_writeback extends test_rebuild_full;
     return text;
   endfunction
 
+  local function void raise_alert(int group, bit on_read);
+    int chan;
+    chan                  = aimed_chan[group];
+    raised_time[group]    = env.now();
+    raised_on_read[group] = on_read;
+    if (env.now() + pulse_length > pulse_until[chan]) pulse_until[chan] = env.now() + pulse_length;
+    env.phy[chan].stuck_alert = 1;
+    sf_tb_report::info($sformatf("write-CRC alert of group %0d raised on channel %0d %0d cycles after its WR, %s",
+                                 group, chan, env.now() - aimed_time[group],
+                                 on_read ? "one cycle after the first RD" : "at the end of the alert window"));
+  endfunction
+
   // Every WR is a walk write-back, since the hosts write nothing during the walk. The first WR
-  // of the one line still unwritten in a group is the walk's last write-back.
+  // of the one line still unwritten in a group is the walk's last write-back. Every RD after
+  // it is a host read, because the walk has read all its lines by then.
   local function void watch_writes();
     int        ref_chan;
     bit        alert;
@@ -69,6 +91,22 @@ class test_ms2_last_writeback extends test_rebuild_full;
     longint    index;
     ref_chan = reference_channel(-1);
     if (ref_chan < 0) return;
+
+    // Test pulses end
+    for (int c = 0; c < 5; c++) begin
+      if (pulse_until[c] >= 0 && env.now() >= pulse_until[c]) begin
+        env.phy[c].stuck_alert = 0;
+        pulse_until[c]         = -1;
+      end
+    end
+
+    // Aimed alerts rise after the first RD, or at the end of the window
+    for (int g = 0; g < 2; g++) begin
+      if (aimed_time[g] < 0 || raised_time[g] >= 0) continue;
+      if (next_read[g] >= 0 && env.now() <= aimed_time[g] + longint'(env.fw.alert_window)) raise_alert(g, 1);
+      else if (env.now() >= aimed_time[g] + longint'(env.fw.alert_window)) raise_alert(g, 0);
+    end
+
     alert = 0;
     for (int c = 0; c < 5; c++) if (env.in_service[c] && env.phy_vif[c].alert) alert = 1;
     for (int g = 0; g < 2; g++) begin
@@ -148,8 +186,10 @@ class test_ms2_last_writeback extends test_rebuild_full;
     end
 
     for (int g = 0; g < 2; g++) begin
-      $display("MS-2 hosts %s, group %0d: last write-back (line %0d) sent %0d cycles after the join with a write-CRC error on channel %0d, alert %0d cycles later with %0d RDs in between, next RD %0d cycles after the WR, sent %0d times, the walk ended %0d cycles after it",
+      $display("MS-2 hosts %s, group %0d: last write-back (line %0d) sent %0d cycles after the join with a write-CRC error on channel %0d, alert raised %0d cycles later (%s, window %0d) and seen %0d cycles later with %0d RDs in between, next RD %0d cycles after the WR, sent %0d times, the walk ended %0d cycles after it",
                hosts(), g, aimed_index[g], aimed_time[g] - walk_start, aimed_chan[g],
+               (raised_time[g] >= 0) ? raised_time[g] - aimed_time[g] : -1,
+               raised_on_read[g] ? "after the first RD" : "no RD within the window", env.fw.alert_window,
                (alert_time[g] >= 0) ? alert_time[g] - aimed_time[g] : -1, reads_between[g],
                (next_read[g] >= 0) ? next_read[g] - aimed_time[g] : -1, line_writes[g], end_time - aimed_time[g]);
       if (aimed_time[g] < 0)
@@ -571,9 +611,13 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
   longint sre_at[2] = '{-1, -1};
   longint srx_at[2] = '{-1, -1};
 
+  // +SRX_AFTER moves SRX, counted from the first held read
+  longint srx_after = AgeWrap + 600;
+
   function new();
     super.new("test_wb_age_self_refresh");
-    watchdog = 400000;
+    void'($value$plusargs("SRX_AFTER=%d", srx_after));
+    watchdog = 334000 + srx_after;
   endfunction
 
   // Two ranks and the largest AGE_CAP, so that an age that wrapped would hold the write-backs for
@@ -691,7 +735,7 @@ class test_wb_age_self_refresh extends sf_rebuild_test_base;
 
     // SRX once the oldest held write-back has waited just over 2^16 cycles, so an age that wrapped
     // would look a few hundred cycles old against an AGE_CAP of 4095
-    release_at = first_read + AgeWrap + 600;
+    release_at = first_read + srx_after;
     while (env.now() < release_at) env.wait_cycles(256);
     env.fw.write(SF_REG_SCHED_SR, 0);
     start = env.now();
