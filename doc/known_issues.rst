@@ -154,6 +154,13 @@ Not yet verified or measured
        bench's RAIM vectors, which failed in that run because the vector
        generator still packed a 7-bit slot field. In the next run, with the
        generator mended, the decoder bench passed and hit it 142 times.
+   * - Saturating write-back age
+     - No test catches a write-back age that wraps after 2^16 cycles.
+       test_wb_age_self_refresh holds patrol write-backs across a
+       self-refresh of 2^16 + 600 cycles, but it passes also on a copy of
+       the RTL without the saturation, because the held write-backs go out
+       right after SRX (136 cycles, just past tXS) whatever their age, also
+       after a self-refresh of only 3,093 cycles with AGE_CAP 4095.
    * - Setup timing with wires
      - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
        placement, where wires have no length and the schedulers enter the
@@ -261,7 +268,10 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
        design review row MS-2, an alert after a RD of the read phase, needs a
        population in which a read can reach another bank. The returned
        write-back goes out again and the rebuild completes HEALTHY, as it
-       does with the hosts idle (seed 141).
+       does with the hosts idle (seed 141). The test raises the alert one
+       cycle after the first RD that follows the last write-back, or at the
+       end of ``ALERT_WINDOW`` when no RD comes first, which here is always
+       the case.
 
 Specification questions
 =======================
