@@ -296,6 +296,17 @@ failed``, and exits non-zero on any failure. One test runs by hand as::
 ``TEST PASSED: <name>`` and ends with ``$finish``, or prints ``TEST FAILED:
 <name>: <reason>`` and ends with ``$fatal``.
 
+``SF_VERILATOR_ARGS`` adds options to the Verilator build, which is how the
+gate-level run of ``make pnr`` builds the testbench with a unit's netlist.
+``tb_top`` takes the depth parameters of sf_top under the same names and
+with the product's defaults, so ``-GSchedReadDepth=16`` builds the block at a
+layout piece's reduced size. The netlist has no ``obs_*`` signals, so that
+build defines ``SF_GATE_LEVEL``, which ties every observation point to zero.
+Only test_smoke runs at gate level. The accounts of test_random_closed_page
+and test_rebuild_share would print zeros there, and test_outstanding,
+test_rb4_rready_low, test_error_log and test_log_third_lost fill a port's
+read table and AW FIFO or the error log to the product's depth.
+
 Continuous integration
 ======================
 

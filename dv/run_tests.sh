@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Builds the top-level testbench once and runs the listed tests: run_tests.sh <build-dir> [test ...]
+# SF_VERILATOR_ARGS adds Verilator options to the build (-G on tb_top, +define+), split at spaces.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -19,6 +20,7 @@ fi
 jobs="${SF_BUILD_JOBS:-2}"
 parallel="${SF_TEST_JOBS:-$jobs}"
 limit="${SF_TEST_TIMEOUT:-1200}"
+read -r -a extra_args <<< "${SF_VERILATOR_ARGS:-}"
 
 # Tables and register constants from the register description and galois
 if ! python3 "$SF_ROOT/scripts/gen_tb_tables.py" "$build/gen" > "$build/gen.log" 2>&1; then
@@ -36,7 +38,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
     --output-split 3000 --output-split-cfuncs 3000 \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$jobs" \
-    -f "$SF_ROOT/dv/tb/tb.f" +incdir+"$build/gen" --top-module tb_top \
+    -f "$SF_ROOT/dv/tb/tb.f" +incdir+"$build/gen" --top-module tb_top "${extra_args[@]}" \
     -Mdir "$build/obj" -o Vtb_top > "$build/build.log" 2>&1; then
   grep -m 20 -E "%Error" "$build/build.log"
   echo "FAIL build (see $build/build.log)"

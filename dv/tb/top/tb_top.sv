@@ -1,9 +1,23 @@
 // Top-level testbench of Saalfeld-RAIM
 `timescale 1ps / 1ps
 
-module tb_top;
+module tb_top
   import sf_pkg::*;
   import sf_tb_pkg::*;
+#(
+  // Depths of the block, the product's unless a gate-level run of a layout piece reduces them
+  parameter int unsigned ReadTableDepth       = PortReadDepth,
+  parameter int unsigned AwFifoDepth          = PortWriteDepth,
+  parameter int unsigned ReturnBufferDepth    = RrbDepth,
+  parameter int unsigned WriteBufferDepth     = WdbDepth,
+  parameter int unsigned ReplayEntries        = ReplayDepth,
+  parameter int unsigned AlignRecordDepth     = AlignDepth,
+  parameter int unsigned ErrorLogEntries      = ErrorLogDepth,
+  parameter int unsigned SchedReadDepth       = ReadQueueDepth,
+  parameter int unsigned SchedMaintReadDepth  = MaintRdDepth,
+  parameter int unsigned SchedMaintWriteDepth = MaintWrDepth,
+  parameter int unsigned SchedStepDepth       = MaintDepth
+);
 
   localparam int unsigned IdWidth = 8;
 
@@ -120,35 +134,56 @@ module tb_top;
     assign phy_alert[c] = phy_if[c].alert;
   end
 
-  // Read-path observation points
+  // Read-path observation points. A unit's gate netlist has none of them, so a gate-level
+  // build ties them to zero.
+`ifdef SF_GATE_LEVEL
+  `define SF_OBS(path) '0
+`else
+  `define SF_OBS(path) path
+`endif
   for (genvar g = 0; g < NumGroups; g++) begin : g_obs
-    assign obs_if.rd_pending[g]     = dut.g_group[g].u_sched.obs_rd_pending;
-    assign obs_if.rd_row_ready[g]   = dut.g_group[g].u_sched.obs_rd_row_ready;
-    assign obs_if.rd_col_ready[g]   = dut.g_group[g].u_sched.obs_rd_col_ready;
-    assign obs_if.act_sent[g]       = dut.g_group[g].u_sched.obs_act_sent;
-    assign obs_if.act_row_other[g]  = dut.g_group[g].u_sched.obs_act_row_other;
-    assign obs_if.act_no_request[g] = dut.g_group[g].u_sched.obs_act_no_request;
-    assign obs_if.act_faw[g]        = dut.g_group[g].u_sched.obs_act_faw;
-    assign obs_if.act_ready[g]      = dut.g_group[g].u_sched.obs_act_ready;
-    assign obs_if.act_rrd[g]        = dut.g_group[g].u_sched.obs_act_rrd;
-    assign obs_if.act_bank[g]       = dut.g_group[g].u_sched.obs_act_bank;
-    assign obs_if.act_refresh[g]    = dut.g_group[g].u_sched.obs_act_refresh;
-    assign obs_if.act_mixed[g]      = dut.g_group[g].u_sched.obs_act_mixed;
-    assign obs_if.slots_free[g]     = dut.u_host.g_group[g].u_rd_group.obs_slots_free;
-    assign obs_if.enq_sent[g]       = dut.u_host.g_group[g].u_rd_group.obs_enq_sent;
-    assign obs_if.enq_stall[g]      = dut.u_host.g_group[g].u_rd_group.obs_enq_stall;
-    assign obs_if.enq_no_slot[g]    = dut.u_host.g_group[g].u_rd_group.obs_enq_no_slot;
-    assign obs_if.enq_quota[g]      = dut.u_host.g_group[g].u_rd_group.obs_enq_quota;
-    assign obs_if.enq_no_offer[g]   = dut.u_host.g_group[g].u_rd_group.obs_enq_no_offer;
+    assign obs_if.rd_pending[g]     = `SF_OBS(dut.g_group[g].u_sched.obs_rd_pending);
+    assign obs_if.rd_row_ready[g]   = `SF_OBS(dut.g_group[g].u_sched.obs_rd_row_ready);
+    assign obs_if.rd_col_ready[g]   = `SF_OBS(dut.g_group[g].u_sched.obs_rd_col_ready);
+    assign obs_if.act_sent[g]       = `SF_OBS(dut.g_group[g].u_sched.obs_act_sent);
+    assign obs_if.act_row_other[g]  = `SF_OBS(dut.g_group[g].u_sched.obs_act_row_other);
+    assign obs_if.act_no_request[g] = `SF_OBS(dut.g_group[g].u_sched.obs_act_no_request);
+    assign obs_if.act_faw[g]        = `SF_OBS(dut.g_group[g].u_sched.obs_act_faw);
+    assign obs_if.act_ready[g]      = `SF_OBS(dut.g_group[g].u_sched.obs_act_ready);
+    assign obs_if.act_rrd[g]        = `SF_OBS(dut.g_group[g].u_sched.obs_act_rrd);
+    assign obs_if.act_bank[g]       = `SF_OBS(dut.g_group[g].u_sched.obs_act_bank);
+    assign obs_if.act_refresh[g]    = `SF_OBS(dut.g_group[g].u_sched.obs_act_refresh);
+    assign obs_if.act_mixed[g]      = `SF_OBS(dut.g_group[g].u_sched.obs_act_mixed);
+    assign obs_if.slots_free[g]     = `SF_OBS(dut.u_host.g_group[g].u_rd_group.obs_slots_free);
+    assign obs_if.enq_sent[g]       = `SF_OBS(dut.u_host.g_group[g].u_rd_group.obs_enq_sent);
+    assign obs_if.enq_stall[g]      = `SF_OBS(dut.u_host.g_group[g].u_rd_group.obs_enq_stall);
+    assign obs_if.enq_no_slot[g]    = `SF_OBS(dut.u_host.g_group[g].u_rd_group.obs_enq_no_slot);
+    assign obs_if.enq_quota[g]      = `SF_OBS(dut.u_host.g_group[g].u_rd_group.obs_enq_quota);
+    assign obs_if.enq_no_offer[g]   = `SF_OBS(dut.u_host.g_group[g].u_rd_group.obs_enq_no_offer);
     for (genvar p = 0; p < NumPorts; p++) begin : g_port
-      assign obs_if.slot_wait[p][g] = dut.u_host.g_port[p].u_rd_port.u_table.obs_slot_wait[g];
-      assign obs_if.id_wait[p][g]   = dut.u_host.g_port[p].u_rd_port.u_table.obs_id_wait[g];
-      assign obs_if.r_wait[p][g]    = dut.u_host.g_port[p].u_rd_port.u_table.obs_r_wait[g];
+      assign obs_if.slot_wait[p][g] =
+          `SF_OBS(dut.u_host.g_port[p].u_rd_port.u_table.obs_slot_wait[g]);
+      assign obs_if.id_wait[p][g] =
+          `SF_OBS(dut.u_host.g_port[p].u_rd_port.u_table.obs_id_wait[g]);
+      assign obs_if.r_wait[p][g] =
+          `SF_OBS(dut.u_host.g_port[p].u_rd_port.u_table.obs_r_wait[g]);
     end
   end
+  `undef SF_OBS
 
   sf_top #(
-    .IdWidth(IdWidth)
+    .IdWidth             (IdWidth),
+    .ReadTableDepth      (ReadTableDepth),
+    .AwFifoDepth         (AwFifoDepth),
+    .ReturnBufferDepth   (ReturnBufferDepth),
+    .WriteBufferDepth    (WriteBufferDepth),
+    .ReplayEntries       (ReplayEntries),
+    .AlignRecordDepth    (AlignRecordDepth),
+    .ErrorLogEntries     (ErrorLogEntries),
+    .SchedReadDepth      (SchedReadDepth),
+    .SchedMaintReadDepth (SchedMaintReadDepth),
+    .SchedMaintWriteDepth(SchedMaintWriteDepth),
+    .SchedStepDepth      (SchedStepDepth)
   ) dut (
     .clk_i             (clk),
     .rst_ni            (sys_if.rst_n),
