@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Top-level tests with one layout piece as its netlist and the rest of the block in RTL:
-gate_smoke.py <build-dir> <piece> <netlist> [--params ...] [--top-params ...] [test ...]"""
+gate_smoke.py <build-dir> <piece> <netlist> --params ... [--top-params ...] [test ...]"""
 
 import argparse
 import os
@@ -161,8 +161,9 @@ def main():
     parser.add_argument("build")
     parser.add_argument("piece")
     parser.add_argument("netlist")
-    parser.add_argument("--params", default="",
-                        help="parameters of the piece's layout run, as in the size table")
+    parser.add_argument("--params", required=True,
+                        help="parameters of the piece's layout run as in the size table, empty "
+                             "for a piece at full size")
     parser.add_argument("--top-params", default="",
                         help="sf_top parameters for the block around the piece, as -G on tb_top")
     parser.add_argument("tests", nargs="*")
