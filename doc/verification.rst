@@ -302,6 +302,9 @@ gate-level run of ``make pnr`` builds the testbench with a unit's netlist.
 with the product's defaults, so ``-GSchedReadDepth=16`` builds the block at a
 layout piece's reduced size. The netlist has no ``obs_*`` signals, so that
 build defines ``SF_GATE_LEVEL``, which ties every observation point to zero.
+The replay buffer must be deeper than ``alert_window + 1``, so at 16 entries
+``tb_top`` lowers the boot's alert window from 24 to 14 cycles, which the
+default PHY model's latencies still allow.
 Only test_smoke runs at gate level. The accounts of test_random_closed_page
 and test_rebuild_share would print zeros there, and test_outstanding,
 test_rb4_rready_low, test_error_log and test_log_third_lost fill a port's

@@ -258,6 +258,7 @@ module tb_top
     if (!$value$plusargs("TABLES=%s", tables)) tables = ".";
 
     env = new(seed, tables);
+
     env.sys     = sys_if;
     env.apb_vif = apb_if;
     env.axi_vif[0] = axi_if[0];
@@ -278,6 +279,16 @@ module tb_top
       $fatal(1);
     end
     test.env = env;
+
+    // The replay buffer must be deeper than alert_window + 1, so a reduced one takes a shorter
+    // window than the boot's default. The firmware model exists once the test has built the
+    // environment, a few cycles before its boot.
+    fork
+      begin
+        while (env.fw == null) @(posedge clk);
+        if (env.fw.alert_window + 2 > ReplayEntries) env.fw.alert_window = ReplayEntries - 2;
+      end
+    join_none
     test.run();
   end
 
