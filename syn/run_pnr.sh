@@ -236,7 +236,7 @@ for unit in "${units[@]}"; do
   if [[ "$steps" == *" smoke "* ]]; then
     rm -rf "$out/$unit/smoke"
     SF_BUILD_JOBS="${SF_BUILD_JOBS:-2}" /usr/bin/time -f "%e s %M kB" -o "$out/$unit/smoke_resources.txt" \
-      python3 "$root/syn/gate_smoke.py" "$out/$unit/smoke" "${tops[$unit]:-$unit}" "$netlist" \
+      python3 "$root/syn/gate_smoke.py" "$out/$unit/smoke" "$unit" "$netlist" --params "${sizes[$unit]}" \
       --top-params "$(echo ${smoke_params[$unit]:-})" test_smoke > "$out/$unit/smoke.log" 2>&1 \
       || { echo "test_smoke with the routed $unit failed (see $out/$unit/smoke.log)"; status=1; }
   fi
