@@ -192,21 +192,33 @@ Not yet verified or measured
        operators when the step table was added (see the planted-fault
        table's notes).
    * - Place and route
-     - ``make pnr`` has routed sf_csr, sf_rebuild and sf_refresh at full size
-       and one channel's decoder of sf_ecc with no open net and no DRC
+     - ``make pnr`` routed nine pieces with no open net and no DRC
        violation, meeting setup and hold at both corners, and each routed
        netlist leaves reset from X with every control output known in
-       Icarus (see Synthesis and timing). sf_refresh met setup on its
-       second run, after its settings were registered on entry. sf_issue and
-       sf_align have reduced sizes (``ReplayEntries`` 16, ``RecordDepth``
-       16) but have not been laid out for want of machine time. sf_raim
-       (58,938 cells), sf_ras (104,512 cells at 8 log entries, most of it
-       per-device state) and sf_host (314,451 cells at the reduced depths,
-       most of it line-wide port registers) stay above 40,000 cells at any
-       depth and have not been laid out. The scheduler's queue, maintenance
-       and step depths are parameters set from sf_top, and a reduced
-       scheduler elaborates, but it has not been laid out, and no
-       synthesized sf_top has run a top-level test at gate level.
+       Icarus. Five of them (sf_ras_mark, sf_ras_log, sf_host_rd_table,
+       sf_ras_scrub and sf_ras_dev) ran with the current config and SDC, and
+       four (sf_csr, sf_rebuild, sf_refresh and one channel's decoder) with
+       the earlier pin setting and SDC. test_smoke has passed with the routed
+       sf_ras_log in the block, and with synthesized netlists of sf_ras_mark
+       and sf_host_rd_table, but has not run on the other routed netlists.
+       sf_issue at 16 replay entries got through clock tree synthesis on its
+       second attempt with 21 hold endpoints (6,664 on the first) and was
+       stopped in global routing for want of time. sf_host_rd_group failed
+       detailed placement at 45% utilization, and its second attempt at 30%
+       has not run. sf_host_wr_group was stopped in global routing.
+       sf_host_rd_out (40,111 cells), sf_host_wr_port, sf_ecc_encoders,
+       sf_align, sf_ras_bucket and sf_raim (58,938 cells) have not been laid
+       out. The reduced scheduler is 196,611 cells and must be split by its
+       submodules, which has not been done. See Synthesis and timing,
+       Layout results.
+   * - Long runs
+     - No ``make test-long`` run has ended, and the long runs have not been
+       resized to end within a few hours on one core. ``make beyond-design``
+       last ran on an older tree (see the README).
+   * - Testbench under slang
+     - slang reports an error on ``sf_walk_obs_if``, a hierarchical
+       reference inside an interface that is used as a virtual interface.
+       Verilator builds it, and ``make lint`` runs slang on the RTL only.
 
 Failing tests
 =============

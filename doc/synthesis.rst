@@ -249,20 +249,20 @@ sf_ecc_encoders  sf_ecc     five encoders, ``NumDecoders`` 0 (5)         25,391
 sf_issue         sf_issue   ``ReplayEntries`` 16 (64)                    36,543
 sf_align         sf_align   ``RecordDepth`` 16 (64)                      27,457
 sf_raim          sf_raim    full                                         58,938
-sf_host_rd_port  same       read path of one port, ``Depth`` 8 (128)     48,870
+sf_host_rd_table same       read table of one port, ``Depth`` 8 (128)    6,281
+sf_host_rd_out   same       R output stage of one port, full             40,111
 sf_host_wr_port  same       write path of one port, ``Depth`` 8 (64)     23,950
-sf_host_rd_group same       return buffer of one group, full             not counted
+sf_host_rd_group same       return buffer of one group, full             9,715
 sf_host_wr_group same       write buffer of one group, ``Depth`` 8 (64)  12,413
 sf_ras_bucket    same       device buckets of one group                  28,046
-sf_ras_dev       same       device charge counts of one group            not counted
+sf_ras_dev       same       device charge counts of one group            17,131
 sf_ras_mark      same       mark table                                   2,898
 sf_ras_log       same       error log, ``Depth`` 8 (32)                  3,981
 sf_ras_scrub     same       patrol and demand scrub                      9,085
-sf_sched         sf_sched   ``ReadDepth`` 16 (128), ``WriteDepth`` 8     not counted
+sf_sched         sf_sched   ``ReadDepth`` 16 (128), ``WriteDepth`` 8     196,611
                             (64), ``MaintReadDepth`` 4 (32),
                             ``MaintWriteDepth`` 4 (32), ``StepDepth`` 8
                             (128)
-sf_top           sf_top     reduced, synthesized only (see below)        1,604,709
 ================ ========== ============================================ ===========
 
 The product's values are in parentheses. The cell counts are those of the
@@ -271,11 +271,12 @@ gives the count in a few minutes, except for sf_raim, which is counted after
 buffering in ``make synth``. They are before placement, so buffers and
 hold cells add to them. sf_align keeps its 50 fakeregfile macros at 16
 records, because a tile is at least 64 words deep, and the same holds for the
-write buffer at 8 lines. sf_host_rd_port is above 40,000 cells at any depth,
-because its R output stage holds whole lines, so it is the one piece that
-would be split further, into its read table and its output stage. The count
-of sf_align is from an earlier tree, before the scheduler's depths became
-parameters.
+write buffer at 8 lines. The read path of one port (sf_host_rd_port, 48,870
+cells at any depth) is laid out as its read table and its R output stage,
+because the output stage holds whole lines. The output stage alone is
+40,111 cells. The reduced scheduler is 196,611 cells, most of it per-bank
+state that does not shrink with the queue depths, so it must be laid out by
+its own submodules. That split has not been made.
 
 The pieces of sf_host, sf_ras and sf_ecc follow their module boundaries.
 sf_host is one read path per port (address decode, read table and R output
@@ -339,23 +340,28 @@ so the units still connect to each other, and a reduced unit uses only the
 low indices. The replay buffer, the aligner records and the error log wrap
 their pointers at the depth, which must be a power of two.
 
-Reduced sf_top
---------------
+Gate-level test_smoke
+---------------------
 
-The last entry of the size table, ``sf_top``, is not laid out. It sets the
-depths of sf_top to the sizes of the pieces (``WriteBufferDepth`` 8 sets
-the scheduler's host write entries too) and is synthesized with the recipe
-of ``make synth`` in one Yosys run (``SYNTH_VARIANT`` of
-``syn/run_synth.sh``), flattened into one netlist. ``syn/gate_smoke.py``
-then builds the top-level testbench with that netlist in place of the RTL
-of sf_top and runs test_smoke. It gives the netlist the RTL's parameter
-names, which have no effect, so the testbench elaborates unchanged. Verilator does not
-accept the platform's cell models, which are built on primitive tables, so
-the script has Yosys write the cells from the functions in the RVT Liberty
-files, and the fake RAMs are our own models.
-The same script can put a routed piece in place of its module, with the
-rest of the block in RTL. The netlist also goes through the reset check
-below.
+``syn/gate_smoke.py`` builds the top-level testbench with one routed piece
+in place of its RTL and the rest of the block in RTL, and runs test_smoke.
+The testbench takes the depths of sf_top as parameters, so the block is
+built at the piece's reduced depths (``smoke_params`` in
+``syn/run_pnr.sh``). In a copy of the tree the script renames the RTL
+module and puts a wrapper with the RTL's header in its place, which uses the
+netlist only in the instances whose parameters equal the piece's. The
+decoder of channel 0 therefore replaces only that channel's decoder, and the
+encoder piece only group 0's encoders. The script fails when no instance
+takes the netlist or when the netlist's ports differ from the RTL's. The
+testbench ties its observation points inside the RTL to zero in this build
+(``SF_GATE_LEVEL``). Verilator does not accept the platform's cell models,
+which are built on primitive tables, so the script has Yosys write the cells
+from the functions in the RVT Liberty files, and the fake RAMs are our own
+models.
+
+The reduced sf_top was once synthesized whole (1,604,709 cells) for this
+test, but neither its Verilator build (stopped at 14.7 GB) nor its Icarus
+build (killed at 13.0 GB) fitted a 24 GB machine, so it is no longer built.
 
 Constraints
 -----------
@@ -454,15 +460,32 @@ otherwise. Slack is in picoseconds, hold slack is the worst one, cells
 exclude tap and filler cells, and area is the standard-cell area. The run
 time was taken on a shared machine.
 
-========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
-Unit       Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
-                         (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
-========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
-sf_csr     10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
-sf_rebuild 11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
-sf_ecc_dec 27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      23.0  28    9.3
-sf_refresh 32,230 5      3,899 48.7 0     0   75.5   0      69.1  562.4  0      2.8   32    9.9
-========== ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+Piece            Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
+                               (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
+================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+sf_ras_mark      3,702  0      420   53.0 0     0   88.7   0      20.6  513.0  0      25.9  25    2.2
+sf_ras_log       4,794  0      699   51.5 0     0   956.1  0      17.3  1292.0 0      19.0  34    2.5
+sf_host_rd_table 6,688  0      881   48.1 0     0   762.8  0      26.6  1256.0 0      18.5  48    4.0
+sf_ras_scrub     10,711 0      1,563 49.9 0     0   491.8  0      21.5  1126.0 0      18.1  66    6.3
+sf_ras_dev       23,734 0      2,965 54.1 0     0   971.3  0      27.1  1314.0 0      17.4  87    6.8
+sf_csr           10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
+sf_rebuild       11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
+sf_ecc_dec       27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      23.0  28    9.3
+sf_refresh       32,230 5      3,899 48.7 0     0   75.5   0      69.1  562.4  0      2.8   32    9.9
+================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+
+The first five pieces ran with the current config and SDC, three at a time
+on an eight-core machine that also ran two testbench builds, so their times
+are long for their size. Most of it is the detailed router on M2 and M3. The
+clock arrival at the leaves was 114 to 182 ps at the slow corner and 62 to
+105 ps at the fast one. Each of the five routed netlists
+passes the reset check with every control output known. test_smoke passed
+with the routed sf_ras_log in the block at ``ErrorLogEntries`` 8, and with
+the synthesized (not routed) netlists of sf_ras_mark and of sf_host_rd_table
+at ``ReadTableDepth`` 8. It has not run on the other routed netlists. The
+last four pieces were routed with the earlier pin setting and SDC, and
+their figures are from that setting.
 
 sf_csr is routed with no open net and no DRC violation and meets setup and
 hold at both corners. Its routed netlist passes the reset check with the
@@ -501,54 +524,19 @@ unit now registers its population and refresh settings on entry, which
 takes those paths off the ports.
 
 sf_issue at 16 replay entries (``NUM_CORES=4``, 36,543 cells after
-synthesis) failed in clock tree synthesis and was not routed. Once the tree
-was built, 6,664 endpoints missed hold at the slow corner by up to 247.2 ps,
-first the reset pins of the flops behind ``phy_row_o`` and the data inputs
-of those behind ``phy_col_o``. The hold repair stopped at its buffer limit
-after 10,120 buffers, with the write data register (``phy_wrdata_o``) still
-at -66.0 ps. The 80 ps by which the port budgets are shifted stands for the
-tree of the smallest unit, and the tree of sf_issue, with 7,126 flops and
-the replay RAM as sinks, reaches its leaves much later. The run took 81
-minutes up to the failure, with a peak of 1.1 GB. It is the first of the two
-attempts the piece is allowed, and the second, with port budgets that
-follow the tree of each piece, has not been run.
+synthesis) failed in clock tree synthesis on its first attempt, with the
+fixed 80 ps port shift. Once the tree was built, 6,664 endpoints missed hold
+at the slow corner by up to 247.2 ps, and the hold repair stopped at its
+buffer limit after 10,120 buffers. In its second attempt, with the ports
+timed against a leaf of its own tree, clock tree synthesis found 21
+endpoints with hold violations and mended them with 20 buffers. That run was
+stopped in global routing after 1 h 54 min for want of time and has no
+sign-off figures, so the attempt is not complete.
 
-Reduced sf_top at gate level
-----------------------------
-
-The reduced sf_top has 1,604,709 cells after mapping, of which 305 are fake
-RAM macros and 177,812 are flops. Its synthesis took 67 minutes and 7.4 GB
-in one Yosys run (``make pnr PNR_UNIT=sf_top``).
-
-Neither simulator got through its build of the netlist on the shared 24 GB
-machine. The Verilator front end had reached 14.7 GB two minutes into the
-testbench build, still growing and before any C++ was written, when it was
-stopped with about 1 GB of the machine left. Icarus, compiling the reset
-check, was killed by the kernel for want of memory at 13.0 GB. So test_smoke
-has not run on the netlist of the reduced sf_top, and the netlist has not
-been through the reset check. Both figures are lower bounds on what the
-builds need.
-
-The block can also run test_smoke with one piece as a netlist in place of
-its RTL. No piece of this round was routed, so we put the synthesized
-netlist of sf_issue at 16 replay entries (``1_2_yosys.v`` of its flow run,
-36,543 cells) into the full-size block, with every other unit in RTL, and
-test_smoke passed on seed 1. The testbench build took 27 minutes and
-2.9 GB on the loaded machine, and the run 3 seconds. The same build with
-sf_ras_scrub was stopped unfinished, and no other piece was tried.
-
-Not run
--------
-
-* Every piece other than sf_issue was not laid out in this round of runs.
-  One large layout ran at a time on the shared machine, and sf_issue held
-  it for 81 minutes. The pieces below 15,000 cells (sf_host_rd_group,
-  sf_host_wr_group, sf_ras_log, sf_ras_scrub) were queued beside it and
-  did not start in this round.
-* sf_raim at full size, 58,938 cells after buffering in ``make synth``.
-  It has no depth to reduce, and its submodules other than the pipeline are
-  combinational, so it can't be taken as smaller clocked units. It is near
-  the 60,000 cells that take 18 GB in the flow.
-* The second attempt of sf_issue, described above.
-* The synthesis counts of sf_sched, sf_ras_dev and sf_host_rd_group at the
-  sizes in the table. They were started but had not finished.
+sf_host_rd_group failed in detailed placement at 45% core utilization. Its
+64 fakeregfile tiles take the edges of the die, and 154 port buffers found
+no free site near their pins. Its second attempt runs at 30% (the
+``floorplans`` table of ``syn/run_pnr.sh``) and has not been run.
+sf_host_wr_group was stopped in global routing, and sf_host_rd_out,
+sf_host_wr_port, sf_ecc_encoders, sf_align, sf_ras_bucket, sf_sched and
+sf_raim have not been laid out.

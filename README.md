@@ -99,42 +99,47 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2498 and 0.2499 lines per cycle against 0.2500 with the bus 70.1% and 69.9% busy (0.2505 and 0.2533 with the bus 73.7% and 73.5% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines, which is not timed | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | four units routed clean and timed at both corners, see the layout table below; sf_issue at 16 replay entries failed hold repair in clock tree synthesis; the other pieces not laid out | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | nine pieces routed clean and timed at both corners, five of them with the current config, see the layout table below; ten pieces not routed | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
-`make pnr` with `PNR_UNIT` set to the piece. The four routed units have no
+`make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3`, three at a
+time on a shared eight-core machine. Every port is timed against a leaf of
+the piece's own clock tree at each corner. Every routed piece below has no
 open net and no DRC violation. Slack is in picoseconds at the slow and fast
-corners.
+corners, area in square micrometres, and the clock column gives the earliest
+and latest leaf arrival at the slow and fast corners.
 
-| Unit | Size | Cells | Setup slow / fast | Hold slow / fast | Routed netlist from X |
-|---|---|---|---|---|---|
-| sf_csr | full | 10,412 | +1066.0 / +1380.0 | +35.6 / +5.3 | every control output known after reset |
-| sf_rebuild | full | 11,648 | +152.9 / +532.9 | +45.1 / +18.5 | every output known after reset |
-| sf_refresh | full | 32,230 | +75.5 / +562.4 | +69.1 / +2.8 | every output known after reset |
-| sf_ecc_dec | one channel's decoder of sf_ecc | 27,461 | +752.4 / +1224.0 | +54.7 / +23.0 | every control output known after reset |
-| sf_issue | `ReplayEntries` 16 | 36,543 after synthesis | not routed: clock tree synthesis stopped at the hold buffer limit (first of two attempts) | 6,664 endpoints down to -247.2 ps slow after the tree, -66.0 ps left after 10,120 hold buffers | not run on a routed netlist; the synthesized netlist leaves reset with every control output known in Icarus and passes test_smoke in the full-size block |
-| sf_ecc_encoders | the five encoders of sf_ecc (`NumDecoders` 0) | 25,391 after synthesis | not laid out | | |
-| sf_align | `RecordDepth` 16 | 27,457 after synthesis (earlier tree) | not laid out | | |
-| sf_raim | full | 58,938 after buffering in `make synth` | not laid out | | |
-| sf_host_rd_port | one port's read path, `Depth` 8 | 48,870 after synthesis | not laid out | | |
-| sf_host_wr_port | one port's write path, `Depth` 8 | 23,950 after synthesis | not laid out | | |
-| sf_host_rd_group | one group's return buffer, full | not counted | not laid out | | |
-| sf_host_wr_group | one group's write buffer, `Depth` 8 | 12,413 after synthesis | not laid out | | |
-| sf_ras_bucket | one group's device buckets | 28,046 after synthesis | not laid out | | |
-| sf_ras_dev | one group's device charge counts | not counted | not laid out | | |
-| sf_ras_mark | mark table | 2,898 after synthesis | not laid out | | |
-| sf_ras_log | error log, `Depth` 8 | 3,981 after synthesis | not laid out | | |
-| sf_ras_scrub | patrol and demand scrub | 9,085 after synthesis | not laid out | | |
-| sf_sched | 16 reads, 8 writes, 4 and 4 maintenance entries, 8 steps | not counted | not laid out | | |
-| sf_top | reduced to the pieces' depths, synthesized only | 1,604,709 after synthesis (67 min, 7.4 GB) | | | test_smoke and the reset check not run: the Verilator build was stopped at 14.7 GB and Icarus was killed at 13.0 GB on the shared machine |
+| Piece | Size | Cells | Area | Setup slow / fast | Hold slow / fast | Clock slow / fast | Time, memory | Routed netlist from X | test_smoke with the netlist |
+|---|---|---|---|---|---|---|---|---|---|
+| sf_ras_mark | full | 3,702 | 420 | +88.7 / +513.0 | +20.6 / +25.9 | 125-142 / 63-73 | 25 min, 2.2 GB | every control output known | passed with the synthesized netlist; not run on the routed one |
+| sf_ras_log | `Depth` 8 | 4,794 | 699 | +956.1 / +1292.0 | +17.3 / +19.0 | 136-158 / 69-81 | 34 min, 2.5 GB | every control output known | passed, block at `ErrorLogEntries` 8 |
+| sf_host_rd_table | `Depth` 8 | 6,688 | 881 | +762.8 / +1256.0 | +26.6 / +18.5 | 114-132 / 62-76 | 48 min, 4.0 GB | every control output known | passed with the synthesized netlist, block at `ReadTableDepth` 8; not run on the routed one |
+| sf_ras_scrub | full | 10,711 | 1,563 | +491.8 / +1126.0 | +21.5 / +18.1 | 153-175 / 84-100 | 66 min, 6.3 GB | every control output known | not run |
+| sf_ras_dev | full | 23,734 | 2,965 | +971.3 / +1314.0 | +27.1 / +17.4 | 157-182 / 88-105 | 87 min, 6.8 GB | every control output known | not run |
+| sf_csr | full | 10,412 | 1,278 | +1066.0 / +1380.0 | +35.6 / +5.3 | not reported | 21 min, 4.0 GB | every control output known | not run |
+| sf_rebuild | full | 11,648 | 1,442 | +152.9 / +532.9 | +45.1 / +18.5 | not reported | 21 min, 4.3 GB | every output known | not run |
+| sf_refresh | full | 32,230 | 3,899 | +75.5 / +562.4 | +69.1 / +2.8 | not reported | 32 min, 9.9 GB | every output known | not run |
+| sf_ecc_dec | one channel's decoder | 27,461 | 3,659 | +752.4 / +1224.0 | +54.7 / +23.0 | not reported | 28 min, 9.3 GB | every control output known | not run |
+| sf_issue | `ReplayEntries` 16 | 36,543 after synthesis | not routed | | after the tree 21 hold endpoints, mended by 20 buffers (6,664 endpoints down to -247.2 ps with the fixed port shift) | | stopped in global routing after 1 h 54 min | | |
+| sf_host_wr_group | `Depth` 8 | 12,413 after synthesis | not routed, stopped in global routing | | | | | | |
+| sf_host_rd_group | return buffer of one group | 9,715 after synthesis | not routed: detailed placement failed at 45% utilization (154 port buffers without a site); the second attempt at 30% has not run | | | | | | |
+| sf_host_rd_out | R output stage of one port | 40,111 after synthesis | not laid out | | | | | | |
+| sf_host_wr_port | `Depth` 8 | 23,950 after synthesis | not laid out | | | | | | |
+| sf_ecc_encoders | the five encoders (`NumDecoders` 0) | 25,391 after synthesis | not laid out | | | | | | |
+| sf_align | `RecordDepth` 16 | 27,457 after synthesis (earlier tree) | not laid out | | | | | | |
+| sf_ras_bucket | one group's device buckets | 28,046 after synthesis | not laid out | | | | | | |
+| sf_sched | 16 reads, 8 writes, 4 and 4 maintenance entries, 8 steps | 196,611 after synthesis | not laid out; must be split by its submodules | | | | | | |
+| sf_raim | full | 58,938 after buffering in `make synth` | not laid out | | | | | | |
 
-Cells of the pieces not laid out are those of the flow's synthesis step
-(`make pnr PNR_TARGET=synth`). The reduced sf_top (1,604,709 cells) was
-synthesized, but neither its Verilator build nor its Icarus build fitted in
-the memory left on a shared 24 GB machine, so no top-level test and no reset
-check has run on it at gate level. With the synthesized (not routed) netlist
-of sf_issue at 16 replay entries in place of its RTL and every other unit in
-RTL, test_smoke passed on seed 1 (`syn/gate_smoke.py`).
+sf_csr, sf_rebuild, sf_refresh and sf_ecc_dec were routed with the earlier
+pin setting (M4 and M5 only) and the earlier SDC, which shifted every port
+budget by a fixed 80 ps, so their figures are from that setting. The reduced
+sf_top is no longer synthesized for a gate-level test. Its Verilator build
+had passed 14.7 GB and its Icarus build was killed at 13.0 GB on a 24 GB
+machine, so test_smoke runs with one routed piece in place of its RTL and
+the rest of the block in RTL instead (`syn/gate_smoke.py`), the block built
+at the piece's reduced depths. Each such build took 17 to 24 minutes and
+2.8 GB.
 
 | Check | Result |
 |---|---|
