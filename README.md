@@ -145,7 +145,7 @@ at the piece's reduced depths. Each such build took 17 to 24 minutes and
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | every unit bench passes (dimm 57, ecc 8, host 5, issue 16, rebuild 1, regs 16 and sched 27 runs); 146 of 150 top-level runs pass, and the four that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_ms2_last_writeback seed 142, test_demand_before_patrol seed 134) |
+| `make test` | every unit bench passes (dimm 57, ecc 8, host 5, issue 16, rebuild 1, regs 16 and sched 32 runs, 135 in all); 146 top-level runs pass and four listed known issues fail, and the four that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_ms2_last_writeback seed 142, test_demand_before_patrol seed 134) |
 | `make mutants` | the whole table of 43 rows: 38 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers, and row 46 survived as a listed known survivor since write batches keep their write-backs (the scheduler bench's run collide_read_only_24, added since, kills row 46 when run for it alone); rows 45 to 57 bring back the faults of rows that had left the table |
 | coverage (in `make ci`) | 98.7% of lines, 97.5% of branches and 111 of 113 cover points over every bench and the top-level suite, in the run before the decoder bench's vectors were mended; `DemandBeforePatrol` waits for a failing test |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
