@@ -178,6 +178,7 @@ module sf_sched
   logic                                             wb_wait_any;
   logic                                             wb_wait_ready;
   logic                                             wb_poison;
+  logic                                             wb_walk;
   logic                                             maint_busy;
   mnt_kind_e  [      StepDepth-1:0]                 maint_kind;
 
@@ -214,6 +215,7 @@ module sf_sched
       .wb_entry_o        (wb_entry[MaintWrEntryWidth-1:0]),
       .wb_addr_o         (wb_addr),
       .wb_poison_o       (wb_poison),
+      .wb_walk_o         (wb_walk),
       .wr_retire_valid_i (wr_retire_valid_i),
       .wr_retire_maint_i (wr_retire_i.maint),
       .wr_retire_idx_i   (wr_retire_i.idx),
@@ -348,6 +350,7 @@ module sf_sched
       .wb_entry_i         (wb_entry),
       .wb_addr_i          (wb_addr),
       .wb_poison_i        (wb_poison),
+      .wb_walk_i          (wb_walk),
       .lookup_addr_o      (lookup_addr),
       .lookup_found_i     (lookup_found),
       .lookup_idx_i       (lookup_idx),
@@ -957,6 +960,6 @@ module sf_sched
 
   logic unused;
   assign unused = ^{mdb_wr_slot_i, mdb_rd_slot_i, rd_retire_i.write, wr_retire_i.write, rd_valid[RdEntries-1:ReadDepth],
-                    wr_valid[WrEntries-1:WriteDepth], rd_req_i.port, wr_req_i.port, mnt_req_i.kind};
+                    wr_valid[WrEntries-1:WriteDepth], rd_req_i.port, wr_req_i.port};
 
 endmodule

@@ -40,6 +40,7 @@ module sf_sched_enq
     input logic       [MaintWrIdxWidth-1:0] wb_entry_i,
     input dram_addr_t                       wb_addr_i,
     input logic                             wb_poison_i,
+    input logic                             wb_walk_i,
 
     // Youngest queued write to each line of the stage
     output dram_addr_t [2:0]                 lookup_addr_o,
@@ -100,6 +101,7 @@ module sf_sched_enq
     logic [MdbIdxWidth-1:0]     slot;
     logic [MaintRdIdxWidth-1:0] entry;
     dram_addr_t                 addr;
+    logic                       walk;
   } maint_rd_stage_t;
 
   host_rd_stage_t                      enq_rd_q;
@@ -158,6 +160,7 @@ module sf_sched_enq
       enq_mnt_q.slot  <= mnt_accept_slot_i;
       enq_mnt_q.entry <= mnt_accept_entry_i;
       enq_mnt_q.addr  <= mnt_req_i.addr;
+      enq_mnt_q.walk  <= mnt_req_i.kind == MNT_REBUILD;
     end
   end
 
@@ -231,6 +234,7 @@ module sf_sched_enq
   assign rd_alloc_o[0].blk_idx    = rd_blk.idx;
   assign rd_alloc_o[0].blk_issued = rd_blk.issued;
   assign rd_alloc_o[0].hit        = alloc_hit(enq_rd_q.addr);
+  assign rd_alloc_o[0].walk       = 1'b0;
 
   assign rd_alloc_o[1].valid      = enq_mnt_q.valid;
   assign rd_alloc_o[1].idx        = SideIdxWidth'(ReadDepth) + SideIdxWidth'(enq_mnt_q.entry);
@@ -240,6 +244,7 @@ module sf_sched_enq
   assign rd_alloc_o[1].blk_idx    = mnt_blk.idx;
   assign rd_alloc_o[1].blk_issued = mnt_blk.issued;
   assign rd_alloc_o[1].hit        = alloc_hit(enq_mnt_q.addr);
+  assign rd_alloc_o[1].walk       = enq_mnt_q.walk;
 
   assign wr_alloc_o[0].valid      = enq_wr_q.valid;
   assign wr_alloc_o[0].idx        = SideIdxWidth'(enq_wr_q.idx);
@@ -249,6 +254,7 @@ module sf_sched_enq
   assign wr_alloc_o[0].blk_idx    = wr_blk.idx;
   assign wr_alloc_o[0].blk_issued = wr_blk.issued;
   assign wr_alloc_o[0].hit        = alloc_hit(enq_wr_q.addr);
+  assign wr_alloc_o[0].walk       = 1'b0;
 
   // A poisoned write-back carries its flag in the top slot bit
   assign wr_alloc_o[1].valid      = wb_alloc_i;
@@ -259,6 +265,7 @@ module sf_sched_enq
   assign wr_alloc_o[1].blk_idx    = '0;
   assign wr_alloc_o[1].blk_issued = 1'b0;
   assign wr_alloc_o[1].hit        = alloc_hit(wb_addr_i);
+  assign wr_alloc_o[1].walk       = wb_walk_i;
 
   assign young_clear_valid_o      = enq_wr_q.valid && wr_blk.valid;
   assign young_clear_idx_o        = wr_blk.idx;

@@ -55,6 +55,7 @@ module sf_sched_maint
     output logic       [  WrEntryWidth-1:0] wb_entry_o,
     output dram_addr_t                      wb_addr_o,
     output logic                            wb_poison_o,
+    output logic                            wb_walk_o,
 
     // Retirements
     input logic                     wr_retire_valid_i,
@@ -286,6 +287,7 @@ module sf_sched_maint
   assign wb_entry_o   = wr_free_idx;
   assign wb_addr_o    = addr_q[head];
   assign wb_poison_o  = poison_q[head];
+  assign wb_walk_o    = kind_q[head] == MNT_REBUILD;
   assign wb_drop_o    = dirty_q[head] || host_hit[head];
 
   // Completion, one result per cycle

@@ -34,8 +34,13 @@ package sf_sched_pkg;
   // Entry age in units of 2**AgeShift cycles
   localparam int unsigned AgeShift = 3;
   localparam int unsigned AgeWidth = 9;
-  localparam int unsigned ClassWidth = 3;
-  localparam logic [ClassWidth-1:0] ClassOverCap = '1;
+  localparam int unsigned AgeClassMax = 6;
+
+  // Stage-2 classes above the host age classes, by source
+  localparam int unsigned ClassWidth = 4;
+  localparam logic [ClassWidth-1:0] ClassWalk = '1;
+  localparam logic [ClassWidth-1:0] ClassOverCap = ClassWidth'((1 << ClassWidth) - 2);
+  localparam logic [ClassWidth-1:0] ClassScrub = ClassWidth'((1 << ClassWidth) - 3);
 
   // Rank-level command priority in the row slot
   typedef enum logic [1:0] {
@@ -55,6 +60,7 @@ package sf_sched_pkg;
     logic [WrIdxWidth-1:0]   blk_idx;
     logic                    blk_issued;
     logic                    hit;
+    logic                    walk;
   } alloc_t;
 
   // Column pick as registered for the issue stage and the state update

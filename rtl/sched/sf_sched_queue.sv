@@ -95,6 +95,7 @@ module sf_sched_queue
   logic       [         N-1:0]                    valid_q;
   logic       [         N-1:0]                    issued_q;
   logic       [         N-1:0]                    hit_q;
+  logic       [         N-1:0]                    walk_q;
   logic       [         N-1:0]                    young_q;
   logic       [         N-1:0]                    blk_valid_q;
   logic       [         N-1:0]                    blk_issued_q;
@@ -145,6 +146,7 @@ module sf_sched_queue
       valid_q      <= '0;
       issued_q     <= '0;
       hit_q        <= '0;
+      walk_q       <= '0;
       young_q      <= '0;
       blk_valid_q  <= '0;
       blk_issued_q <= '0;
@@ -158,6 +160,7 @@ module sf_sched_queue
           valid_q[e]      <= 1'b1;
           issued_q[e]     <= 1'b0;
           hit_q[e]        <= alloc_i[alloc_hot[1][e]].hit;
+          walk_q[e]       <= alloc_i[alloc_hot[1][e]].walk;
           young_q[e]      <= IsWrite;
           blk_valid_q[e]  <= blk_valid_new[alloc_hot[1][e]];
           blk_issued_q[e] <= blk_issued_new[alloc_hot[1][e]];
@@ -264,20 +267,28 @@ module sf_sched_queue
   assign hit_elig = elig & hit_q;
   assign hit_pend = pend & hit_q;
 
-  // Maintenance entries sit above the host entries, and their rate is already capped by the
-  // walk's token bucket and the scrub interval. They go first in their bank and count as over
-  // the age cap, because a step that waits its turn behind a full queue holds its maintenance
-  // slot for hundreds of cycles and the walk falls far short of its share.
+  // Maintenance entries sit above the host entries, and each keeps whether it is a walk step.
+  // Priority goes by source. A walk step goes first in its bank and across banks, because its
+  // share is a requirement and its token bucket already caps what it takes. A scrub step goes
+  // ahead of host requests younger than the age cap but behind those past it, so patrol at any
+  // interval holds a host read back only until the read reaches the age cap.
   localparam int unsigned HostDepth = N - MaintN;
 
   logic [N-1:0] maint;
-  logic [N-1:0] maint_elig;
+  logic [N-1:0] walk;
+  logic [N-1:0] walk_elig;
+  logic [N-1:0] scrub_elig;
   logic [N-1:0] aged;
+  logic [N-1:0] aged_over_scrub;
+  logic [N-1:0] walk_over_aged;
 
   for (genvar e = 0; e < N; e++) begin : g_maint
     assign maint[e] = e >= HostDepth;
   end
-  assign maint_elig = elig & maint;
+  assign walk       = maint & walk_q;
+  assign walk_elig  = elig & walk;
+  assign scrub_elig = elig & maint & ~walk_q;
+  assign over       = walk_elig | aged;
 
   // Other entries of the same bank: the older ones are row e of the matrix, the younger ones
   // its column e. Stale bits of retired entries are masked by the valid bit in every use.
@@ -289,62 +300,80 @@ module sf_sched_queue
   end
 
   for (genvar e = 0; e < N; e++) begin : g_stage1
-    logic old_enough;
+    logic past_cap;
     logic older_hit;
     logic older_elig;
     logic bank_hit;
-    logic bank_over;
-    logic bank_maint;
+    logic bank_walk;
+    logic bank_aged;
+    logic bank_scrub;
     logic oldest_hit;
     logic oldest;
-    logic oldest_maint;
+    logic oldest_walk;
+    logic oldest_aged;
+    logic oldest_scrub;
+    logic first;
     logic cand_col;
     logic cand_row;
     logic open;
 
-    assign aged[e]        = elig[e] && age_q[e] >= age_cap_i;
-    assign old_enough     = age_q[e] >= age_cap_i || maint[e];
-    assign over[e]        = elig[e] && old_enough;
+    assign past_cap     = age_q[e] >= age_cap_i;
+    assign aged[e]      = elig[e] && past_cap;
 
-    assign older_hit      = |(hit_elig & older_q[e]);
-    assign older_elig     = |(elig & older_q[e]);
-    assign bank_hit       = hit_elig[e] || |(hit_elig & same_bank[e]);
-    assign bank_over      = over[e] || |(over & same_bank[e]);
-    assign oldest_hit     = hit_elig[e] && !older_hit;
-    assign oldest         = elig[e] && !older_elig;
-    assign bank_maint     = maint_elig[e] || |(maint_elig & same_bank[e]);
-    assign oldest_maint   = maint_elig[e] && !(|(maint_elig & older_q[e]));
+    assign older_hit    = |(hit_elig & older_q[e]);
+    assign older_elig   = |(elig & older_q[e]);
+    assign bank_hit     = hit_elig[e] || |(hit_elig & same_bank[e]);
+    assign oldest_hit   = hit_elig[e] && !older_hit;
+    assign oldest       = elig[e] && !older_elig;
 
-    // A maintenance entry in the bank goes first, then an over-age request, then row hits
+    assign bank_walk    = walk_elig[e] || |(walk_elig & same_bank[e]);
+    assign bank_aged    = aged[e] || |(aged & same_bank[e]);
+    assign bank_scrub   = scrub_elig[e] || |(scrub_elig & same_bank[e]);
+    assign oldest_walk  = walk_elig[e] && !(|(walk_elig & older_q[e]));
+    assign oldest_aged  = aged[e] && !(|(aged & older_q[e]));
+    assign oldest_scrub = scrub_elig[e] && !(|(scrub_elig & older_q[e]));
+
+    // Walk step first, then the oldest request past the cap, then a scrub step, then row hits
     always_comb begin
-      if (bank_maint) begin
-        cand_col = oldest_maint && hit_elig[e];
-        cand_row = oldest_maint && !hit_elig[e];
-      end else if (bank_over) begin
-        cand_col = oldest && hit_elig[e];
-        cand_row = oldest && !hit_elig[e];
+      if (bank_walk) begin
+        first = oldest_walk;
+      end else if (bank_aged) begin
+        first = oldest_aged;
+      end else begin
+        first = oldest_scrub;
+      end
+      if (bank_walk || bank_aged || bank_scrub) begin
+        cand_col = first && hit_elig[e];
+        cand_row = first && !hit_elig[e];
       end else begin
         cand_col = oldest_hit;
         cand_row = oldest && !hit_elig[e] && !bank_hit;
       end
     end
-    assign open           = bank_open_i[bank[e]];
+    assign open               = bank_open_i[bank[e]];
+    assign aged_over_scrub[e] = bank_scrub && !bank_walk && first && !maint[e];
+    assign walk_over_aged[e]  = bank_aged && first && walk[e];
 
     assign col_ready_d[e] = cand_col && col_ok_i[bank[e]];
     assign row_act_d[e]   = !open;
     assign row_ready_d[e] = cand_row && (open ? pre_ok_i[bank[e]] : act_ok_i[bank[e]]);
     assign other_hit_d[e] = |(hit_pend & same_bank[e]);
 
-    // Age class: over the cap, else the log2 of the age
+    // Age class: by source above the cap, else the log2 of the age
     always_comb begin
       age_class[e] = '0;
       for (int unsigned bit_idx = 0; bit_idx < AgeWidth; bit_idx++) begin
         if (age_q[e][bit_idx]) begin
-          age_class[e] = (bit_idx + 1 > 6) ? ClassWidth'(6) : ClassWidth'(bit_idx + 1);
+          age_class[e] = (bit_idx + 1 > AgeClassMax) ? ClassWidth'(AgeClassMax)
+                                                      : ClassWidth'(bit_idx + 1);
         end
       end
-      if (old_enough) begin
+      if (walk[e]) begin
+        age_class[e] = ClassWalk;
+      end else if (past_cap) begin
         age_class[e] = ClassOverCap;
+      end else if (maint[e]) begin
+        age_class[e] = ClassScrub;
       end
     end
   end
@@ -367,6 +396,11 @@ module sf_sched_queue
     end
     return top;
   endfunction
+
+  // The oldest class holds the walk steps when there are any, so a walk row candidate also
+  // goes ahead of host requests past the cap in the row slot
+  logic [N-1:0] row_top_d;
+  assign row_top_d = top_class(row_ready_d, age_class);
 
   logic [MaxRanks-1:0] rank_busy_d;
 
@@ -398,8 +432,8 @@ module sf_sched_queue
       col_ready_o  <= col_ready_d;
       col_top_o    <= top_class(col_ready_d, age_class);
       row_ready_o  <= row_ready_d;
-      row_top_o    <= top_class(row_ready_d, age_class);
-      row_over_o   <= row_ready_d & over;
+      row_top_o    <= row_top_d;
+      row_over_o   <= row_top_d & over;
       row_act_o    <= row_act_d;
       other_hit_o  <= other_hit_d;
       any_valid_o  <= |valid_q;
@@ -472,6 +506,8 @@ module sf_sched_queue
   `SF_ASSERT(MaintCountExact, int'(maint_count_q) == $countones(pend & maint), clk_i, rst_ni)
   `SF_ASSERT(HitOnlyOpen, (hit_q & valid_q & ~bank_open_hit(bank)) == '0, clk_i, rst_ni)
   `SF_COVER(OverAgeCandidate, |(row_ready_d & over), clk_i, rst_ni)
+  `SF_COVER(AgedHostOverScrub, |aged_over_scrub, clk_i, rst_ni)
+  `SF_COVER(WalkOverAgedHost, |(walk_over_aged & (col_ready_d | row_ready_d)), clk_i, rst_ni)
 
   function automatic logic [N-1:0] bank_open_hit(input logic [N-1:0][FlatBankWidth-1:0] banks);
     logic [N-1:0] open;
