@@ -994,6 +994,18 @@ set, a patrol over unwritten memory will therefore kill a healthy channel.
 Firmware must write every populated line (a zero fill through the AXI ports
 will do) before it sets ``RAS_CTRL.PATROL`` or writes ``PATROL_CMD.START``.
 
+Patrol and demand scrub steps go ahead of host requests younger than
+``SCHED_CTRL.AGE_CAP`` and behind those past it, so patrol at any interval
+holds a host read back only until the read reaches the age cap. While no
+rebuild walk runs and the hosts send the group no requests other than reads,
+with at most eight reads of the group outstanding, the RD of every host read
+goes out within ``SCHED_CTRL.AGE_CAP`` + 512 cycles of its AR handshake,
+whatever the patrol interval. The 512 cycles cover the age counter's step of
+eight cycles, the two pick stages, a write batch already under way, a refresh
+of the read's bank, its row change and the over-age reads ahead of it in its
+bank. A walk step, by contrast, goes ahead of every host request (see
+Rebuild).
+
 A patrol step keeps its group busy, so ``STATUS.GROUP_IDLE`` is set only
 between steps. A pass cannot be cancelled, so firmware that needs both groups
 idle while a pass runs sets ``RAS_PATROL.INTERVAL`` to 0xFFFF, which leaves
@@ -1255,11 +1267,10 @@ A group holds at most 128 maintenance steps in flight, shared by the walk and
 scrub, and the walk keeps at most 256 lines between the watermark
 and the next line to send. For example, while the step of line 300 is slow,
 the walk sends steps up to line 555 and then waits for the watermark. The
-scheduler puts the read and the write-back of a maintenance step ahead of
-every host request of its bank younger than
-``SCHED_CTRL.AGE_CAP``, because the rate of steps is already bounded by the
-bucket and by the scrub interval. A step therefore does not wait behind full
-host queues. Write-backs go out in write batches together with host writes.
+scheduler puts the read and the write-back of a walk step ahead of every host
+request, in its bank and across banks, because the rate of walk steps is
+already bounded by the bucket. A walk step therefore does not wait behind
+full host queues. Scrub steps rank lower (see Patrol). Write-backs go out in write batches together with host writes.
 A group starts a batch at the latest when 50 write-backs wait or the oldest
 of them has waited ``SCHED_CTRL.AGE_CAP`` cycles since its read data
 returned, and a batch sends every write-back that was waiting when it

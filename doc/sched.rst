@@ -293,8 +293,8 @@ age. Under a full write stream the watermark is met again as soon as a batch
 ends, and without this wait the reads would get ``min_batch`` slots against a
 whole batch of writes. The ages used for the mode decisions are the real ages
 of the entries and, for the write-backs in the step table, the age of the
-oldest one since its data arrived. Maintenance entries rank as over the age cap
-in the pick (see Maintenance) but count only with their real age here, so a
+oldest one since its data arrived. Walk entries rank above the age cap in the
+pick (see Maintenance) but count only with their real age here, so a
 single write-back never turns the group to writes. The age cap on the oldest
 waiting write-back is what drains the last write-backs of a walk when the hosts
 are idle or only read, since the trigger is then never reached. Write-backs
@@ -422,12 +422,33 @@ half-period and 4 more arriving before the next one, the counts are 10 and 0
 after the first half-period and 14 and 10 after the second, less the
 write-backs drained in between.
 
-Steps are admitted at a bounded rate (the walk by its token bucket, scrub by
-its interval), so their entries outrank host requests younger than
-``age_cap`` in both pick stages. In stage 1 a maintenance entry is the only
-candidate of its bank, and in stage 2 it carries the over-age class. A
-step's read therefore waits only for bank timing, and its write-back only for
-the next write batch, never behind a full host queue.
+The pick ranks entries by source. A walk step goes ahead of every host
+request in both pick stages, because its share is a requirement and its token
+bucket already caps what it takes. A patrol or demand scrub step goes ahead of
+host requests younger than ``age_cap`` and behind those past it. Every queue
+entry keeps a walk bit, set from the step's kind when its read or write-back
+enters the queue. In stage 1 each bank offers, in this order, its oldest walk
+entry, its oldest entry past ``age_cap`` (host or scrub), its oldest scrub
+entry, and only then its oldest row hit or oldest request. Stage 2 takes the
+oldest class among the candidates, and the classes above the host age classes
+are, from the top, walk, past ``age_cap`` and scrub. The over-age flag that
+wins the row slot ahead of normal-priority rank commands is set on the top
+class only when that class is walk or past ``age_cap``, so a walk ACT also
+goes ahead of an over-age host ACT. A walk step's read therefore waits only
+for bank timing, and its write-back only for the next write batch, never
+behind a full host queue.
+
+A scrub step, in turn, can hold a host read back only until the read passes
+``age_cap``. From then on the read waits for older requests past the cap in
+its bank, a write batch already under way, a refresh of its bank and its own
+row change, whatever the patrol interval. For example, with patrol at
+INTERVAL 1 a step is pending in nearly every bank, and a host read that
+arrives behind it is picked once its age reaches ``age_cap``. The
+bound on a host read's delay that follows is given under Patrol in the
+Saalfeld-RAIM interface specification. Giving every over-age
+host request its turn with walk steps as well was tried and cut the walk
+below its share under a read and write mix, which is why the walk keeps the
+top class.
 
 The data buffer is 128 lines of 2048 bits behind ``sf_ram_1r1w``. ``sf_issue``
 reads it with ``mdb_rd_en_i`` and gets the line in the next cycle.
