@@ -553,6 +553,37 @@ of different IDs pass each other on R.
      - None run. test_rb4_rready_low holds ``rready`` low but does not count
        reads against the cap plus three.
 
+Review of maintenance priority against the age cap
+==================================================
+
+One reviewer read the landed pick of the scheduler against the plan's rule
+that maintenance steps outrank only host requests younger than the age cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - MP-1
+     - Patrol at INTERVAL 1 keeps a step pending in nearly every bank. Stage
+       1 made a maintenance step the only candidate of its bank, also ahead
+       of host reads past the age cap, so host reads waited until patrol was
+       stopped. Giving every over-age host request its turn with every step
+       cured that but cut the walk below its share under a read and write
+       mix.
+     - major
+     - Priority by source. A walk step admitted by its token bucket
+       outranks every host request in both pick stages. A patrol or demand
+       scrub step outranks only host requests younger than the age cap, and
+       a host request past the cap outranks it in both stages. The
+       specification states the resulting bound on a host read's delay.
+     - test_demand_before_patrol (both bounds of the specification, seed
+       134), test_rebuild_share, test_rebuild_share_mix
+
 Found by model checking
 =======================
 
