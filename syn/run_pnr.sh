@@ -40,6 +40,8 @@ declare -A floorplans=(
   # 64 fakeregfile tiles take the die's edges, and the 154 port buffers found no free site
   # near their pins at 45%, so detailed placement failed
   [sf_host_rd_group]="CORE_UTILIZATION 30"
+  # Four leaf clock buffers found no site beside the FIFO macros at 45% in clock tree synthesis
+  [sf_align]="CORE_UTILIZATION 30"
 )
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
