@@ -597,10 +597,11 @@ Results
 =======
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 28 fixed seeds with ``+verilator+rand+reset+2``. The sparse and
-throughput runs take 20,000 cycles, the random runs 14,000 and the retry,
+and runs 33 fixed seeds with ``+verilator+rand+reset+2``, the last four on a
+second model with the layout's reduced depths. The sparse and throughput runs
+take 20,000 cycles, the random and reduced runs 14,000, the retry,
 ``retry_write``, ``collide``, ``late_enable``, ``aged`` and ``onebg`` runs
-10,000.
+10,000 and ``wb_wrap_28`` 70,000.
 The two ``sparse`` runs send a read every 12 cycles and a write every 25 on
 average to two ranks with a power-down timer of 1 to 6 cycles, so requests
 keep arriving while a rank is on its way into power-down or a pull-in.
@@ -651,7 +652,30 @@ masks of the hazard state held clear, ``onebg_26`` flags an ACT one cycle after
 another ACT of its bank group in cycle 4, and with the rank commands left
 unfiltered it flags a PREab two cycles after a RD against an RTP of four.
 
-All 28 runs end with zero timing violations and zero scoreboard errors, every
+The ``wb_wrap_28`` run keeps one write-back waiting in the step table through
+a self-refresh that outlasts the period of its 16-bit age stamp. It has one
+rank, no host writes and an age cap of 2,000 cycles. The bench sends a single
+rebuild step, whose line is written back even when it reads uncorrectable. In
+the cycle after the step's RD, ``sched_cfg.sr_req`` sends rank 0 into
+self-refresh and host reads of sequential lines start, so reads are queued
+before the step's data arrives. The group then stays in read mode,
+because its reads are eligible and it has sent only the step's RD, fewer than
+``min_batch`` (8). The request is cleared once the write-back has waited
+65,636 cycles. After SRX the read phase may end when it has sent four minimum
+batches (32 column commands, since the queued reads are over age), and the
+write-back is then 65,798 cycles old, 262 modulo 2^16. The run fails unless
+write mode starts within two cycles of that RD, one cycle for the mode unit to
+count the RD and one for the mode register to turn. It also fails when write
+mode comes earlier, when anything else waits in the table at the end of the
+hold, or when the age modulo 2^16 is not below the age cap, because the run
+would then not test the wrap. On the tree, write mode starts two cycles after
+that RD. We also ran it on a copy of the tree in which the waiting write-back
+is over the cap only by its stamp difference (``seen_two_q != '0`` removed
+from ``wait_aged_o``). There it failed on its own check, with no write mode
+two cycles after the read phase could end, and write mode came 1,740 cycles
+later, when the stamp difference reached the age cap.
+
+All 33 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
 acknowledge every bank was closed and no column command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four
@@ -673,6 +697,8 @@ Run                 Measure                                          Result
                     closes within RTP + 2 of a RD (all-bank)         25
 ``onebg_27``        the same, same-bank refresh                      2, 4,163,
                                                                      103
+``wb_wrap_28``      write-back age when read mode may end (modulo    65,798
+                    2^16), cycles from then to write mode            (262), 2
 =================== ================================================ ==========
 
 The runs without maintenance steps (the sequential, closed-page, ``aged``
@@ -680,7 +706,9 @@ and ``onebg`` runs) give the same figures with the scheduler depths as
 parameters and with the step table of 128, the write-back trigger of 50 and
 the batch rules for write-backs. The figures listed before (0.966, 0.759,
 0.961, 0.975, 0.966, 322 read phases and the ``onebg`` counts) came from an
-earlier tree, which has not been run again.
+earlier tree, which has not been run again. The other figures of the table
+were measured again on the current tree, with the pick ranked by source (see
+Maintenance), and are unchanged.
 
 The ``seq_mix`` run models the sequential mix of the top-level test for one
 group: one port reads with a quota of 32 return slots, each held from enqueue
@@ -692,14 +720,14 @@ so most batches start on the trickle rule and take only ``min_batch`` host
 writes, and each short batch costs a pair of turnarounds. Its limit remains
 the read port, which never has more than 32 lines between enqueue and R.
 
-The ``sparse`` runs checked 75 and 296 PDEs and 69 and 56 pulled-in REFs
+The ``sparse`` runs checked 88 and 251 PDEs and 71 and 57 pulled-in REFs
 against the requests of their ranks.
 
-In the throughput runs the longest wait from enqueue to issue was 278 to 504
+In the throughput runs the longest wait from enqueue to issue was 277 to 507
 cycles against an age cap of 512. The random runs are overloaded on purpose
 (about two requests offered per cycle, and the hot lines pile up in a few
 banks), so their longest wait measures the backlog of the busiest bank rather
-than the age cap. It reached up to 8,029 cycles against age caps of 154 to
+than the age cap. It reached up to 8,615 cycles against age caps of 154 to
 1,001. In the runs with the thresholds set, the peak RAA count never passed
 ``raa_mmt`` and the peak row count never passed ``hot_threshold``, and most
 runs reached them.

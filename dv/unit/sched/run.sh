@@ -118,6 +118,10 @@ for seed in 26 27; do
   run "onebg_${seed}" +mode=onebg +seed=${seed} +verilator+seed+${seed} +cycles=10000
 done
 
+# One write-back held in the step table through a self-refresh of 2^16 + 100 cycles beside queued
+# host reads. Past SRX it is over the age cap of 2,000, although its age modulo 2^16 is not.
+run wb_wrap_28 +mode=wrap +seed=28 +verilator+seed+28 +cycles=70000 +wrap_hold=65636 +age_cap=2000
+
 # Throughput: sequential lines, and random closed-page lines per rank count. These keep 20,000
 # cycles, because their figures still move between 10,000 and 20,000.
 run seq_read +mode=seq +seed=21 +verilator+seed+21 +cycles=20000

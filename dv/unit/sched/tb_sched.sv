@@ -63,6 +63,18 @@ module tb_sched
   int    act_pairs_at_rrd_l;
   int    rd_pairs_at_ccd_l;
   int    closes_near_rd;
+  // +mode=wrap: one write-back waits in the step table through a self-refresh of rank 0 that is
+  // longer than the period of its 16-bit age stamp, while host reads to that rank keep the group
+  // in read mode
+  bit     wrap;
+  int     wrap_hold;
+  int     wrap_phase;  // 0 before the step's RD, 1 held, 2 released, 3 turn allowed, 4 write mode
+  int     wrap_phase_reads;
+  longint wrap_arrival;
+  longint wrap_release;
+  longint wrap_allowed;
+  longint wrap_turn;
+  longint wrap_line;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -1085,6 +1097,7 @@ module tb_sched
       steps[line].ue    = mdb_wr_ue;
       steps[line].skip  = mdb_wr_ue && steps[line].kind != MNT_REBUILD;
       steps[line].state = 3;
+      if (wrap && line == wrap_line) wrap_arrival = cyc;
       if (steps[line].skip) begin
         steps[line].expect_result = MNT_UE;
       end else begin
@@ -1110,7 +1123,7 @@ module tb_sched
         if (collide_due) begin
           a = dram_addr_t'(collide_line);
           collisions++;
-        end else if (mode == "seq" || mix || aged) begin
+        end else if (mode == "seq" || mix || aged || wrap) begin
           a = seq_addr(seq_pos);
           seq_pos++;
         end else begin
@@ -1140,28 +1153,39 @@ module tb_sched
     end
     collide_due = 1'b0;
 
-    if (mnt_req_ready && mnt_rate > 0 && ($urandom % 100) < mnt_rate) begin
-      a = random_addr();
-      if (!steps.exists(key(a))) begin
-        step_t st;
-        mnt_req_valid = 1'b1;
-        mnt_req.addr  = a;
-        mnt_req.kind  = mnt_kind_e'($urandom % 3);
-        st.state      = 0;
-        st.acc        = cyc;
-        st.slot       = -1;
-        st.blocker    = last_write.exists(key(a)) ? last_write[key(a)] : -1;
-        st.dirty      = 1'b0;
-        st.ue         = 1'b0;
-        st.skip       = 1'b0;
-        st.kind       = mnt_req.kind;
-        st.uid        = -1;
-        st.data       = '0;
-        st.expect_result = MNT_WRITTEN;
-        steps[key(a)] = st;
-        steps_sent++;
+    if (wrap) begin
+      // A rebuild step, whose line is written back even when it reads uncorrectable. Its row is
+      // far above the host reads.
+      if (wrap_line < 0 && mnt_req_ready) begin
+        a     = seq_addr(0);
+        a.row = RowWidth'(1000);
+        offer_step(a, MNT_REBUILD);
+        wrap_line = key(a);
       end
+    end else if (mnt_req_ready && mnt_rate > 0 && ($urandom % 100) < mnt_rate) begin
+      a = random_addr();
+      if (!steps.exists(key(a))) offer_step(a, mnt_kind_e'($urandom % 3));
     end
+  endtask
+
+  task automatic offer_step(input dram_addr_t a, input mnt_kind_e kind);
+    step_t st;
+    mnt_req_valid = 1'b1;
+    mnt_req.addr  = a;
+    mnt_req.kind  = kind;
+    st.state      = 0;
+    st.acc        = cyc;
+    st.slot       = -1;
+    st.blocker    = last_write.exists(key(a)) ? last_write[key(a)] : -1;
+    st.dirty      = 1'b0;
+    st.ue         = 1'b0;
+    st.skip       = 1'b0;
+    st.kind       = kind;
+    st.uid        = -1;
+    st.data       = '0;
+    st.expect_result = MNT_WRITTEN;
+    steps[key(a)] = st;
+    steps_sent++;
   endtask
 
   // REF and RFM reduce the activation counts when they retire, and an RFM clears the row counts
@@ -1349,6 +1373,7 @@ module tb_sched
     observe_drain();
     check_left_behind();
     if (aged) check_read_phase();
+    if (wrap) check_wrap();
     // Write batches started by the write-back trigger alone, with reads eligible and nothing over age
     if (!u_sched.u_mode.write_mode_q && u_sched.u_mode.switch_mode && u_sched.u_mode.wb_due
         && !u_sched.u_mode.host_due && !u_sched.u_mode.wr_aged && !u_sched.u_mode.trickle
@@ -1431,6 +1456,71 @@ module tb_sched
       end
     end
     aged_phase_reads = 0;
+  endtask
+
+  // Self-refresh of rank 0 from the step's RD until its write-back has waited wrap_hold cycles.
+  // The host reads start with the self-refresh request, so they are queued before the data.
+  task automatic drive_wrap();
+    if (wrap_phase == 0 && wrap_line >= 0 && steps.exists(wrap_line) && steps[wrap_line].state != 0) begin
+      scfg.sr_req[0] = 1'b1;
+      rd_rate        = 100;
+      wrap_phase     = 1;
+    end else if (wrap_phase == 1 && wrap_arrival >= 0 && cyc - wrap_arrival >= longint'(wrap_hold)) begin
+      if (!in_sr[0]) fail("rank 0 not in self-refresh at the end of the hold");
+      if (waiting.size() != 1 || waiting[0] != wrap_line) begin
+        fail($sformatf("%0d write-backs waiting at the end of the hold, expected the step's alone",
+                       waiting.size()));
+      end
+      scfg.sr_req[0] = 1'b0;
+      wrap_release   = cyc;
+      wrap_phase     = 2;
+    end
+  endtask
+
+  // After SRX the read phase may end once it has sent min_batch column commands, or four times
+  // that while over-age reads wait. By then the held write-back is over the age cap, so write
+  // mode must follow within two cycles. The mode unit counts the RD at the end of its cycle and
+  // the mode register turns at the end of the next.
+  localparam int WrapTurnLimit = 2;
+
+  task automatic check_wrap();
+    bit     over_age;
+    longint age;
+    if (wrap_phase == 4) return;
+    if (u_sched.write_mode_q) begin
+      wrap_turn = cyc;
+      if (wrap_phase < 3) fail("write mode before the read phase had sent its minimum batches");
+      else if (cyc - wrap_allowed > WrapTurnLimit) fail_wrap_late();
+      wrap_phase = 4;
+      return;
+    end
+    if (col_cmd.op == COL_RD && wrap_phase < 3) begin
+      wrap_phase_reads++;
+      over_age = 1'b0;
+      for (int s = 0; s < RrbDepth; s++) begin
+        if (rds[s].busy && rds[s].state == 0 && cyc - rds[s].acc > longint'(scfg.age_cap)) over_age = 1'b1;
+      end
+      if (wrap_phase == 2 && wrap_phase_reads >= (over_age ? 4 : 1) * int'(scfg.min_batch)) begin
+        wrap_allowed = cyc;
+        wrap_phase   = 3;
+        // The run tests the wrap only if the stamp difference alone would look young here
+        age = cyc - wrap_arrival;
+        if (age < 65536 || (age % 65536) >= longint'(scfg.age_cap)) begin
+          fail($sformatf("write-back age %0d when read mode may end, wanted 65536 to 65536 + %0d",
+                         age, scfg.age_cap));
+        end
+      end
+    end
+    if (wrap_phase == 3 && cyc - wrap_allowed > WrapTurnLimit) fail_wrap_late();
+  endtask
+
+  bit wrap_late;
+
+  task automatic fail_wrap_late();
+    if (wrap_late) return;
+    wrap_late = 1'b1;
+    fail($sformatf("no write mode within %0d cycles after read mode may end, with the write-back %0d cycles old",
+                   WrapTurnLimit, wrap_allowed - wrap_arrival));
   endtask
 
   // Debug view of reads that wait far beyond the age cap
@@ -1585,6 +1675,16 @@ module tb_sched
     mix = mode == "mix";
     aged = mode == "aged";
     onebg = mode == "onebg";
+    wrap = mode == "wrap";
+    wrap_phase = 0;
+    wrap_phase_reads = 0;
+    wrap_arrival = -1;
+    wrap_release = -1;
+    wrap_allowed = -1;
+    wrap_turn = -1;
+    wrap_line = -1;
+    wrap_late = 1'b0;
+    if (!$value$plusargs("wrap_hold=%d", wrap_hold)) wrap_hold = 65636;
     aged_phase_reads = 0;
     aged_phases = 0;
     aged_short_phases = 0;
@@ -1681,6 +1781,13 @@ module tb_sched
       rcfg.same_bank    = seed_value % 2;
       rcfg.postpone_max = 4'd1;
       rcfg.pullin_max   = 4'd0;
+    end else if (wrap) begin
+      // One rank, so the host reads wait out the same self-refresh as the write-back
+      set_population(1, 3, 2);
+      random_timing(1'b1);
+      scfg.page_policy = PAGE_OPEN;
+      scfg.age_cap     = 12'd2000;
+      rd_rate          = 0;
     end else if (mode == "sparse") begin
       // Requests a few cycles apart, so they keep meeting ranks on their way into power-down
       set_population((ranks == 0) ? 2 : ranks, 2, 1);
@@ -1768,6 +1875,7 @@ module tb_sched
         // Park rank 1 in self-refresh for a while
         scfg.sr_req[1] = (cyc % 8000) >= 5000 && (cyc % 8000) < 6500;
       end
+      if (wrap) drive_wrap();
       // Quiesce once in mid-traffic: every bank closed and nothing unretired at the acknowledge
       if (mode == "random" && cyc == run_cycles / 2) quiesce_req = 1'b1;
       if (quiesce_req && quiesce_ack) begin
@@ -1865,6 +1973,14 @@ module tb_sched
       if (act_pairs_at_rrd_l == 0 || rd_pairs_at_ccd_l == 0 || closes_near_rd == 0) begin
         fail("the run did not reach ACT pairs at RRD_L, RD pairs at CCD_L and refresh closes behind a RD");
       end
+    end
+    if (wrap) begin
+      $display("RESULT wrap: write-back held %0d cycles, age %0d (%0d modulo 65536) when read mode may end after %0d RDs, age_cap %0d",
+               wrap_release - wrap_arrival, wrap_allowed - wrap_arrival, (wrap_allowed - wrap_arrival) % 65536,
+               wrap_phase_reads, scfg.age_cap);
+      if (wrap_turn >= 0) $display("RESULT wrap: write mode %0d cycles after read mode may end", wrap_turn - wrap_allowed);
+      if (wrap_phase < 3) fail("read mode never reached its minimum batches after the self-refresh");
+      else if (wrap_phase < 4) fail("no write mode by the end of the run");
     end
     if (errors == 0 && violations == 0) $display("PASS");
     else $display("FAIL");
