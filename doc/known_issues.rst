@@ -21,23 +21,24 @@ Not working as specified
    * - Item
      - Reason
    * - Data-bus use while the walk runs at SHARE 64 (design review rows RB-5, PT-5 and MS-1)
-     - test_rebuild_share (seed 73) meets SHARE 13 (0.0502 lines per cycle
-       in both groups against 0.0508, data bus 89.8% and 88.9% busy) and
-       SHARE 32 (0.1247 and 0.1249 against 0.1250, bus 84.6% and 85.0%). At
-       SHARE 64 the walk now takes its share, 0.2496 and 0.2500 against
-       0.2500, but the bus is 69.6% and 70.2% busy against 80%.
+     - test_rebuild_share (seed 73) meets SHARE 13 (0.0513 and 0.0502 lines
+       per cycle against 0.0508, data bus 90.0% and 89.5% busy) and SHARE
+       32 (0.1249 in both groups against 0.1250, bus 85.5% and 85.3%). At
+       SHARE 64 the walk takes its share, 0.2499 in both groups against
+       0.2500, but the bus is 71.2% and 70.8% busy against 80%.
        test_rebuild_share_mix (hosts reading and writing half and half)
-       walks 0.2513 and 0.2510 with the bus 73.7% and 72.7% busy. The cycle
-       account of group 0 at SHARE 64 gives 44.6% read bursts, 25.0% write
-       bursts, 11.0% turnaround and 19.3% waiting on timing with host reads
-       only (batches of exactly 50 write-backs, 5.0 turnaround pairs per
-       1,000 cycles, about 22 cycles per pair), and 36.4%, 37.3%, 7.6% and
-       18.7% with the mix (batches of 47 bursts on average, 7.9 pairs per
-       1,000 cycles). Host traffic alone keeps the bus 84.6% to 87.7% busy
-       in the same tests. The step table of 128 never refused a step, and
-       the maintenance read entries were all taken in every window (see the
-       Scheduler and refresh specification, Sizing). Five attempts made
-       (write-back batching, the read-phase length under a full write
+       walks 0.2495 and 0.2502 with the bus 72.9% and 73.9% busy. These are
+       the figures with the pick ranked by source. The cycle account of group
+       0 at SHARE 64, taken before that change, gives 44.6% read bursts,
+       25.0% write bursts, 11.0% turnaround and 19.3% waiting on timing with
+       host reads only (batches of exactly 50 write-backs, 5.0 turnaround
+       pairs per 1,000 cycles, about 22 cycles per pair), and 36.4%, 37.3%,
+       7.6% and 18.7% with the mix (batches of 47 bursts on average, 7.9
+       pairs per 1,000 cycles). Host traffic alone keeps the bus 84.6% to
+       87.7% busy in the same tests. The step table of 128 never refused a
+       step, and the maintenance read entries were all taken in every window
+       (see the Scheduler and refresh specification, Sizing). Five attempts
+       made (write-back batching, the read-phase length under a full write
        stream, the step table of 64, the step table of 128 with a trigger of
        50 and write entries recycled within a batch, and batches that
        over-age reads no longer cut short while write-backs are left).
@@ -154,13 +155,6 @@ Not yet verified or measured
        bench's RAIM vectors, which failed in that run because the vector
        generator still packed a 7-bit slot field. In the next run, with the
        generator mended, the decoder bench passed and hit it 142 times.
-   * - Saturating write-back age
-     - No test catches a write-back age that wraps after 2^16 cycles.
-       test_wb_age_self_refresh holds patrol write-backs across a
-       self-refresh of 2^16 + 600 cycles, but it passes also on a copy of
-       the RTL without the saturation, because the held write-backs go out
-       right after SRX (136 cycles, just past tXS) whatever their age, also
-       after a self-refresh of only 3,093 cycles with AGE_CAP 4095.
    * - Setup timing with wires
      - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
        placement, where wires have no length and the schedulers enter the
@@ -234,56 +228,12 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - Test
      - Reason
    * - test_rebuild_share
-     - SHARE 64 walks 0.2496 and 0.2500 against 0.2500, within 5%, but the
-       data bus is 70% busy while the walk runs, against 80% (see above).
+     - SHARE 64 walks 0.2499 in both groups against 0.2500, within 5%, but
+       the data bus is 71% busy while the walk runs, against 80% (see
+       above).
    * - test_rebuild_share_mix
-     - SHARE 64 walks 0.2513 and 0.2510 against 0.2500 with the bus 73% to
+     - SHARE 64 walks 0.2495 and 0.2502 against 0.2500 with the bus 73% to
        74% busy, against 80% (see above).
-   * - test_demand_before_patrol seed 134
-     - Stage 1 of the pick makes a maintenance entry the only candidate of
-       its bank, also ahead of host requests over ``AGE_CAP``, where the
-       interface specification lets steps outrank only host requests younger
-       than ``AGE_CAP``. Patrol at INTERVAL 1 keeps a step pending in nearly
-       every bank, so host reads wait as long as patrol runs. In seed 134
-       three of the eight host reads of flipped lines were served only after
-       patrol stopped at the test's limit of 2,000 cycles, and patrol, at
-       about 0.5 steps per cycle per group, read lines never written beyond
-       the 384-line region. The demand scrubs themselves meet the bound of
-       the Scrub section of the interface specification. Each request
-       waited 3 to 89 cycles for the port (89 when the request register held
-       a patrol step waiting for a maintenance read entry), its RD went 20
-       to 212 cycles after the request and its data 24 cycles later, its
-       write-back waited 3 to 478 cycles for a batch (the long waits once
-       patrol read unwritten lines, which leave no write-backs, so batches
-       started on the age cap) and its WR went 127 to 682 cycles after the
-       request. Letting over-age host requests take their turn by age with
-       every maintenance entry cured it (every demand scrub written back
-       about 1,380 cycles after the host reads, though patrol still passed
-       the region), but it cut the walk of test_rebuild_share_mix seed 1 at
-       SHARE 64 to 0.1746 and 0.1799 lines per cycle against 0.2500, with no
-       maintenance read entry free in 82% of the cycles, so it was
-       withdrawn. Keeping walk steps first and letting only scrub steps take
-       their turn with over-age host requests has not been tried. The
-       written region or the patrol interval of the test must change as
-       well, because patrol at INTERVAL 1 runs at the data-bus limit.
-   * - test_ms2_last_writeback seed 142
-     - The population has one rank with a single bank. The group turns back
-       to read mode in the cycle in which the walk's last write-back goes out
-       (cycle 4528 in both groups), with 99 reads pending, but no read can take
-       a row command until the write recovery of that write and ``rp`` have
-       passed, so the first RD is picked 33 cycles after the WR (20, 7 and 6
-       cycles of ``wr``, ``rp`` and ``rcd``). The write-CRC alert, at its
-       latest 33 cycles after the WR, stops the picks in that same cycle and
-       the retry drops the RD. The retry and the returned write-back take
-       123 cycles, and the RD after it waits 33 cycles for the bank again,
-       which gives the 189 cycles. The scheduler holds no read. The case of
-       design review row MS-2, an alert after a RD of the read phase, needs a
-       population in which a read can reach another bank. The returned
-       write-back goes out again and the rebuild completes HEALTHY, as it
-       does with the hosts idle (seed 141). The test raises the alert one
-       cycle after the first RD that follows the last write-back, or at the
-       end of ``ALERT_WINDOW`` when no RD comes first, which here is always
-       the case.
 
 Specification questions
 =======================

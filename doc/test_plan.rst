@@ -200,23 +200,25 @@ test_pt3_walk_tail           a walk at SHARE 64 with the hosts idle (odd seeds) 
                              ``make test-long``, walk the smallest population to its end instead,
                              which must give REBUILD_DONE and HEALTHY within twice the time the
                              share allows.
-test_ms2_last_writeback      the smallest population walked to its end at SHARE 64 with the hosts
-                             idle (odd seeds) or reading only (even seeds). In each group a
-                             write-CRC error is aimed at the walk's last write-back, the first WR
-                             of the one line not yet written back. The age cap starts that batch.
-                             The DIMM drops the write data, and the test raises the alert (1 to 12
-                             cycles long) one cycle after the first RD of that group that follows
-                             the WR, as long as that is no later than ``ALERT_WINDOW`` cycles after
-                             the WR, and otherwise exactly ``ALERT_WINDOW`` cycles after it. With
+test_ms2_last_writeback      a walk at SHARE 64 to its end, with the hosts idle on the smallest
+                             population of one bank per rank (odd seeds), or reading only on two
+                             bank groups of two banks per rank (even seeds), so that a host read of
+                             another bank can follow the last write-back. In each group a write-CRC
+                             error is aimed at the walk's last write-back, the first WR of the one
+                             line not yet written back. The age cap starts that batch. The DIMM
+                             drops the write data, and the test raises the alert (1 to 12 cycles
+                             long) one cycle after the first RD of that group that follows the WR,
+                             as long as that is no later than ``ALERT_WINDOW`` cycles after the WR,
+                             and otherwise exactly ``ALERT_WINDOW`` cycles after it. With
                              ``WRDATA_LAT`` 19 and ``ALERT_WINDOW`` 32 that is an ``L_CRC`` of at
                              most 12. With the hosts reading, a host RD must issue between the WR
-                             and the alert in some group, so the alert meets a group back in read
+                             and the alert in each group, so the alert meets the group back in read
                              mode. The write-back must be sent again, and the rebuild must end
                              within ``8 * lines + 4 * AGE_CAP + 8 * ALERT_WINDOW + 4000`` cycles
                              with REBUILD_DONE, HEALTHY and ``WALK_POS`` all ones. Every line then
                              holds its host data or the zero fill on every DIMM and pool lines read
                              back. The test prints, per group, when the alert was raised and why,
-                             and when the first RD came.
+                             when the first RD came, and the banks of the WR and that RD.
 test_ms3_second_kill         a firmware kill of a second channel while the walk at SHARE 64 has
                              steps between their RD and WR (at least one per group), under host
                              reads and writes of lines outside the walked region. Every walked line
@@ -256,6 +258,11 @@ test_wb_age_self_refresh     two ranks and AGE_CAP 4095. Patrol steps over the f
                              write-backs 136 cycles after SRX. The write-backs therefore leave
                              right after SRX whatever their age, no self-refresh length makes
                              the wrapped age matter, and this test does not catch a wrapping age.
+                             The ``sched_unit`` run ``wb_wrap_28`` catches it. Host reads keep its
+                             group in read mode after SRX, so only the age of the held write-back
+                             can turn the group to writes. On such a copy write mode came 1,740
+                             cycles after the read phase could end instead of two, and the run
+                             failed.
 test_rb3_writeback_batch     host reads of other lines keep the groups in read mode while a rebuild
                              at SHARE 32 walks written lines, and a host write is sent 0 to 191
                              cycles after half of the walk reads. The WRs on the PHY sort each race
@@ -644,19 +651,23 @@ test_third_device_patrol     the same third device found by patrol. Counters, ``
                              entries equal the reference model, marks unchanged, never wrong data,
                              and a pass started by ``PATROL_CMD`` counts every failing line in
                              PATROL_MISMATCH.
-test_demand_before_patrol    patrol at INTERVAL 1 over a written region, so a step is offered in
-                             every cycle, and host reads of four flipped lines per group outside it.
-                             Every demand scrub is written back within 2,000 cycles of the host
-                             reads and repairs its line, after n patrol steps of a group its first n
-                             lines in patrol order have each been read and written back once, the
-                             counters and ``DEV_CE`` equal the model, and the log holds one CE per
-                             host read and per demand scrub and none from patrol. The test prints an
-                             account of every demand scrub: the cycles of the host RD, its first R
-                             beat, the scrub RD and the WR, counted from the host reads, and how far
-                             a late WR is past the limit. The specification bounds no demand scrub
-                             from request to write-back (its Scrub section gives only the port
-                             order, walk before demand before patrol), so 2,000 cycles is the test's
-                             own limit.
+test_demand_before_patrol    patrol at INTERVAL 1 over a written region, so a step is offered in every
+                             cycle, and host reads of four flipped lines per group outside it. The
+                             region holds ``4 * (AGE_CAP + 512) + 256`` lines per group, so patrol
+                             stays on written lines for as long as the test lets it run. Both bounds of
+                             the specification are checked per line against ``AGE_CAP + 512``: the host
+                             RD counted from the AR handshake, and the demand scrub's WR counted from
+                             the host RD. The request is queued inside the block once the read's
+                             data has returned, which the ports don't show, so the host RD is an
+                             earlier start and the check is the stricter. Every demand scrub repairs
+                             its line, after n patrol steps of a group its first n lines in patrol
+                             order have each been read and
+                             written back once, the counters and ``DEV_CE`` equal the model, and the
+                             log holds one CE per host read and per demand scrub and none from patrol.
+                             The test prints an account of every line (the cycles of the AR, the host
+                             RD, its first R beat, the scrub RD and the WR, and both delays) and the
+                             longest delays against the bound. It gives up after
+                             ``4 * (AGE_CAP + 512)`` cycles.
 test_scrub_quiesce           a slower timing set committed while patrol offers a step every cycle,
                              then the fast set. The commit completes and reads back, patrol resumes
                              with no line skipped or read twice, every visited line is written back
@@ -833,7 +844,7 @@ unit benches under ``make test`` are:
 Bench        Tests   Notes
 ============ ======= ================================================
 ecc_unit     8       includes the 400,000 beyond-design trials
-sched_unit   27      includes random legal timing sets
+sched_unit   33      includes random legal timing sets
 host_unit    5       four random seeds and ``host_return_bound``
 rebuild_unit 1       includes the window wrap at 256 and its stall
 issue_unit   16

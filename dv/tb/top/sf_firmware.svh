@@ -39,10 +39,19 @@ class sf_firmware;
 
   bit [31:0] ctrl;
   int        accesses;
+  int        replay_depth;
 
-  function new(sf_apb_driver apb, sf_tb_env env);
-    this.apb = apb;
-    this.env = env;
+  function new(sf_apb_driver apb, sf_tb_env env, int replay_depth);
+    this.apb          = apb;
+    this.env          = env;
+    this.replay_depth = replay_depth;
+    fit_window();
+  endfunction
+
+  // A reduced replay buffer takes a shorter window than the default, because the buffer must
+  // hold alert_window + 2 commands. Boot applies it again to a window a test set since.
+  function void fit_window();
+    if (alert_window + 2 > replay_depth) alert_window = replay_depth - 2;
   endfunction
 
   task write(int unsigned addr, bit [31:0] data);
@@ -169,6 +178,7 @@ class sf_firmware;
                              field(slot_floor[3], 24));
     write(SF_REG_HOST_CAP, field(slot_cap[0], 0) | field(slot_cap[1], 8) | field(slot_cap[2], 16) | field(slot_cap[3], 24));
 
+    fit_window();
     write(SF_REG_PHY_LAT, field(env.dcfg.wrdata_lat, SF_REG_PHY_LAT_WRDATA_LAT_LSB) |
                           field(rd_lat_max, SF_REG_PHY_LAT_RD_LAT_MAX_LSB) |
                           field(alert_window, SF_REG_PHY_LAT_ALERT_WINDOW_LSB) |

@@ -10,6 +10,7 @@ class sf_tb_env;
 
   int unsigned   seed;
   string         tables;
+  int unsigned   replay_depth;
 
   sf_dram_timing tm;
   sf_dimm_cfg    dcfg;
@@ -40,9 +41,10 @@ class sf_tb_env;
   int            col_cas;
   int            col_ap;
 
-  function new(int unsigned seed, string tables);
-    this.seed   = seed;
-    this.tables = tables;
+  function new(int unsigned seed, string tables, int unsigned replay_depth);
+    this.seed         = seed;
+    this.tables       = tables;
+    this.replay_depth = replay_depth;
     code = new(tables);
     map  = new();
     ras  = new(code);
@@ -65,7 +67,7 @@ class sf_tb_env;
       agent[p].account = bus;
     end
     apb = new(apb_vif);
-    fw  = new(apb, this);
+    fw  = new(apb, this, int'(replay_depth));
   endfunction
 
   function longint now();

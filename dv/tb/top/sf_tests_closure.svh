@@ -324,7 +324,7 @@ virtual class sf_closure_patrol_base extends sf_scrub_test_base;
     for (int g = 0; g < 2; g++) begin
       index.delete();
       foreach (region_addr[g][i]) index[32'(region_addr[g][i])] = i;
-      if (visits[g].size() > Region) begin
+      if (visits[g].size() > region[g].size()) begin
         sf_tb_report::error($sformatf("%s: patrol of group %0d ran past the written region (%0d lines)", phase, g,
                                       visits[g].size()));
         errors++;
@@ -356,7 +356,8 @@ virtual class sf_closure_patrol_base extends sf_scrub_test_base;
     collect_visits();
     for (int g = 0; g < 2; g++) begin
       bit [31:0] kept[$];
-      foreach (visits[g][i]) if (walk_pos(dram_addr_t'(visits[g][i])) < 32'(4 * Region)) kept.push_back(visits[g][i]);
+      foreach (visits[g][i])
+        if (walk_pos(dram_addr_t'(visits[g][i])) < 32'(4 * region[g].size())) kept.push_back(visits[g][i]);
       visits[g] = kept;
     end
     void'(check_patrol_order(phase));
@@ -370,8 +371,8 @@ endclass
 
 // A demand scrub and a patrol step due in the same cycle
 class test_demand_before_patrol extends sf_closure_patrol_base;
-  localparam int HostLines = 4;
-  localparam int Limit     = 2000;
+  localparam int HostLines  = 4;
+  localparam int BoundSlack = 512;
 
   // Column commands to the host lines on the reference channel, for the account
   bit         watching;
@@ -421,18 +422,49 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     return (at < 0) ? -1 : at - start;
   endfunction
 
-  local function void print_account(bit [39:0] host[$], sf_axi_txn reads[$], longint start);
-    longint late;
-    $display("demand scrub account, AGE_CAP %0d, limit %0d cycles from the host reads", env.fw.age_cap, Limit);
+  // Cycles from an earlier event to a later one, or -1 if either is missing
+  local function longint delay(longint from, longint to);
+    return (from < 0 || to < 0) ? -1 : to - from;
+  endfunction
+
+  // Both bounds are AGE_CAP + 512. A host RD is measured from its AR handshake. A demand
+  // scrub request is queued inside the block once the host read's data has returned, which the
+  // ports don't show, so we measure its WR from the host RD. That is earlier than the request,
+  // so the check is stricter than the bound and can't pass a late scrub.
+  local function void check_bounds(bit [39:0] host[$], sf_axi_txn reads[$], longint start);
+    longint bound;
+    longint read_delay;
+    longint write_delay;
+    longint read_max;
+    longint write_max;
+    bound     = longint'(env.fw.age_cap) + BoundSlack;
+    read_max  = -1;
+    write_max = -1;
+    $display("demand scrub account, AGE_CAP %0d, bound %0d cycles from the AR handshake to the host RD and from the host RD to the scrub WR",
+             env.fw.age_cap, bound);
     foreach (host[i]) begin
-      late = (write_at[i] < 0) ? -1 : write_at[i] - start - Limit;
-      $display("demand scrub of line %0h (group %0d): host RD %0d, asked at the host R %0d, scrub RD %0d, written back %0d cycles after the host reads were sent, %0d cycles from asked to written back, %s",
-               host[i], watched_group[i], since(host_read_at[i], start), since(reads[i].first_r_time, start),
-               since(scrub_read_at[i], start), since(write_at[i], start),
-               (write_at[i] < 0 || reads[i].first_r_time < 0) ? -1 : write_at[i] - reads[i].first_r_time,
-               (write_at[i] < 0) ? "never written back" :
-               (late > 0) ? $sformatf("%0d cycles past the limit of %0d", late, Limit) : "within the limit");
+      read_delay  = delay(reads[i].accept_time, host_read_at[i]);
+      write_delay = delay(host_read_at[i], write_at[i]);
+      $display("line %0h (group %0d): AR %0d, host RD %0d, first R %0d, scrub RD %0d, WR %0d cycles after the host reads were sent; host RD %0d cycles after its AR, WR %0d cycles after the host RD",
+               host[i], watched_group[i], since(reads[i].accept_time, start), since(host_read_at[i], start),
+               since(reads[i].first_r_time, start), since(scrub_read_at[i], start), since(write_at[i], start),
+               read_delay, write_delay);
+      if (read_delay > read_max) read_max = read_delay;
+      if (write_delay > write_max) write_max = write_delay;
+
+      if (read_delay < 0)
+        sf_tb_report::error($sformatf("host read of line %0h: no AR handshake or no RD seen", host[i]));
+      else if (read_delay > bound)
+        sf_tb_report::error($sformatf("host read of line %0h: RD %0d cycles after its AR handshake, %0d past the bound of AGE_CAP + 512 = %0d",
+                                      host[i], read_delay, read_delay - bound, bound));
+      if (write_at[i] < 0)
+        sf_tb_report::error($sformatf("demand scrub of line %0h: never written back", host[i]));
+      else if (write_delay > bound)
+        sf_tb_report::error($sformatf("demand scrub of line %0h: WR %0d cycles after the host RD, %0d past the bound of AGE_CAP + 512 = %0d",
+                                      host[i], write_delay, write_delay - bound, bound));
     end
+    $display("longest host RD delay %0d and longest demand scrub WR delay %0d cycles, bound %0d", read_max, write_max,
+             bound);
   endfunction
 
   task body();
@@ -452,13 +484,19 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     int            source_count[4];
     int            entries;
     longint        start;
+    longint        limit;
     bit            done;
     bit            valid;
     bit [31:0]     info;
     bit [31:0]     addr;
 
+    // Patrol takes at most one step per cycle and group, from 64 cycles before the host reads
+    // until the loop ends, so the written region covers that many lines and patrol never reads
+    // an unwritten one. The loop limit is twice both bounds together, only so that a lost
+    // scrub cannot hang the test.
+    limit = 4 * (longint'(env.fw.age_cap) + BoundSlack);
     env.fw.boot();
-    make_region(Region);
+    make_region(int'(limit) + 256);
     prefill();
 
     // Host lines outside the region, one device flipped in their stored cells
@@ -469,7 +507,7 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
         bit [39:0]  line;
         line = env.map.random_line();
         env.map.decode(line, line_group, line_addr);
-        if (int'(line_group) != g || walk_pos(line_addr) < 32'(4 * Region)) continue;
+        if (int'(line_group) != g || walk_pos(line_addr) < 32'(4 * region[g].size())) continue;
         host.push_back(line);
         host_addr.push_back(line_addr);
         host_group.push_back(g);
@@ -513,7 +551,7 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     foreach (host[i]) reads.push_back(env.read_line(i % 4, host[i], 8'(i)));
     start = env.now();
     done  = 0;
-    while (!done && env.now() - start < Limit) begin
+    while (!done && env.now() - start < limit) begin
       env.wait_cycles(8);
       done = 1;
       foreach (host[i]) if (env.phy[reference_channel(-1)].dimm[host_group[i]].writes_at(host_addr[i]) == 0) done = 0;
@@ -524,12 +562,10 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     env.wait_cycles(200);
     env.fw.wait_idle();
     watching = 0;
-    print_account(host, reads, start);
+    check_bounds(host, reads, start);
     if (!done)
       sf_tb_report::error($sformatf("demand scrubs not all written back within %0d cycles of patrol at INTERVAL 1",
-                                    Limit));
-    else sf_tb_report::info($sformatf("every demand scrub written back %0d cycles after the host reads",
-                                      env.now() - start));
+                                    limit));
 
     // Host read, then its demand scrub, both from the corrupted stripe. The scoreboard takes
     // the host read as clean, because the model knows nothing of flipped cells.

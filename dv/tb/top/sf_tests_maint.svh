@@ -16,8 +16,9 @@ endfunction
 // A write-CRC error on the last write-back of each group's walk. The age cap starts the walk's
 // last batch, and the alert comes after the group has gone back to reads, so only the retry
 // rule (a returned write-back waits for the next batch or one age cap) sends it again. Odd
-// seeds keep the hosts idle, even seeds keep them reading. The smallest population lets the
-// walk run to its end.
+// seeds keep the hosts idle on the smallest population, one bank per rank. Even seeds keep
+// them reading on two bank groups of two banks, so that a host read of another bank can go out
+// between the last write-back and its alert.
 class test_ms2_last_writeback extends test_rebuild_full;
   bit     readers;
   bit     watching_writes;
@@ -30,6 +31,10 @@ class test_ms2_last_writeback extends test_rebuild_full;
   int     reads_between[2];
   longint next_read[2]   = '{-1, -1};
   int     line_writes[2];
+
+  // Aimed WR and the first RD after it, for their banks
+  phy_col_t aimed_col[2];
+  phy_col_t next_col[2];
 
   // Alert pulses driven by the test, per channel
   int     pulse_length;
@@ -51,7 +56,8 @@ class test_ms2_last_writeback extends test_rebuild_full;
   function void configure();
     super.configure();
     readers                  = !env.seed[0];
-    env.dcfg.bg_log2         = 0;
+    env.dcfg.bg_log2         = readers ? 1 : 0;
+    env.dcfg.bank_log2       = readers ? 1 : 0;
     env.dcfg.wrdata_lat      = 19;
     env.fw.alert_window      = 32;
     env.dcfg.crc_alert_delay = 12;
@@ -113,7 +119,10 @@ class test_ms2_last_writeback extends test_rebuild_full;
       if (aimed_time[g] >= 0 && alert_time[g] < 0 && alert) alert_time[g] = env.now();
       col = env.phy_vif[ref_chan].col[g];
       if (col.op == COL_RD && aimed_time[g] >= 0 && alert_time[g] < 0) reads_between[g]++;
-      if (col.op == COL_RD && aimed_time[g] >= 0 && next_read[g] < 0) next_read[g] = env.now();
+      if (col.op == COL_RD && aimed_time[g] >= 0 && next_read[g] < 0) begin
+        next_read[g] = env.now();
+        next_col[g]  = col;
+      end
       if (col.op != COL_WR) continue;
       line  = sf_col_line(env, ref_chan, g, col);
       index = line_index(line, group);
@@ -127,6 +136,7 @@ class test_ms2_last_writeback extends test_rebuild_full;
         aimed_chan[g]  = random_channel();
         aimed_time[g]  = env.now();
         aimed_index[g] = index;
+        aimed_col[g]   = col;
         line_writes[g] = 1;
         env.phy[aimed_chan[g]].dimm[g].inject_write_crc();
         sf_tb_report::info($sformatf("write-CRC error aimed at group %0d's last walk write-back (line %0d) on channel %0d",
@@ -192,13 +202,17 @@ class test_ms2_last_writeback extends test_rebuild_full;
                raised_on_read[g] ? "after the first RD" : "no RD within the window", env.fw.alert_window,
                (alert_time[g] >= 0) ? alert_time[g] - aimed_time[g] : -1, reads_between[g],
                (next_read[g] >= 0) ? next_read[g] - aimed_time[g] : -1, line_writes[g], end_time - aimed_time[g]);
+      if (aimed_time[g] >= 0 && next_read[g] >= 0)
+        $display("MS-2 group %0d: the last write-back went to bank group %0d bank %0d, the next RD to bank group %0d bank %0d",
+                 g, aimed_col[g].bg, aimed_col[g].bank, next_col[g].bg, next_col[g].bank);
       if (aimed_time[g] < 0)
         sf_tb_report::error($sformatf("group %0d: the walk's last write-back was never seen, so no error was aimed", g));
       else if (line_writes[g] < 2)
         sf_tb_report::error($sformatf("group %0d: the last write-back, returned by the retry, was not sent again", g));
+      if (readers && aimed_time[g] >= 0 && reads_between[g] == 0)
+        sf_tb_report::error($sformatf("group %0d: no host RD between the last write-back and its alert, so the alert did not meet the group back in read mode",
+                                      g));
     end
-    if (readers && reads_between[0] == 0 && reads_between[1] == 0)
-      sf_tb_report::error("no host RD between the last write-back and its alert in either group, so no group was seen back in read mode");
     if (alert_count(1) - crc_before < 2)
       sf_tb_report::error($sformatf("%0d write-CRC errors raised, 2 aimed", alert_count(1) - crc_before));
 

@@ -257,7 +257,7 @@ module tb_top
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TABLES=%s", tables)) tables = ".";
 
-    env = new(seed, tables);
+    env = new(seed, tables, ReplayEntries);
 
     env.sys     = sys_if;
     env.apb_vif = apb_if;
@@ -280,15 +280,6 @@ module tb_top
     end
     test.env = env;
 
-    // The replay buffer must be deeper than alert_window + 1, so a reduced one takes a shorter
-    // window than the boot's default. The firmware model exists once the test has built the
-    // environment, a few cycles before its boot.
-    fork
-      begin
-        while (env.fw == null) @(posedge clk);
-        if (env.fw.alert_window + 2 > ReplayEntries) env.fw.alert_window = ReplayEntries - 2;
-      end
-    join_none
     test.run();
   end
 
