@@ -145,22 +145,17 @@ Not yet verified or measured
        assertions and the testbench's replay check).
    * - Coverage
      - The last ``.ci/run`` on eight cores built every bench and the
-       top-level suite with coverage on and measured 98.7% of lines and
-       97.5% of branches over the whole RTL, and 111 of 113 cover points.
-       ``DemandBeforePatrol`` is hit only by test_demand_before_patrol.
-       Its condition is reached in seed 134 (demand scrubs of group 0 taken
-       while patrol offers a step), but the test fails (see below), and a
-       failing test stops on ``$fatal`` before its coverage data is
-       written. ``Unblamed_C`` is hit by the decoder
-       bench's RAIM vectors, which failed in that run because the vector
-       generator still packed a 7-bit slot field. In the next run, with the
-       generator mended, the decoder bench passed and hit it 142 times.
+       top-level suite with coverage on and measured 98.8% of lines and
+       97.7% of branches over the whole RTL, and 115 of 115 cover points.
    * - Setup timing with wires
      - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
        placement, where wires have no length and the schedulers enter the
        linked block as timing models (see Synthesis and timing). Timing with
        placed cells and routed wires is known only for the units that have
-       been laid out.
+       been laid out. The scheduler was synthesized before its pick was
+       ranked by source, which widened the age class to four bits and added
+       the walk bit to each entry, and that change has not been synthesized
+       or timed.
    * - Planted faults
      - The table holds 43 rows, numbered up to 57, all run in ``.ci/run``
        (the numbers of rows that left are not used again). Rows 45 to 57 bring
@@ -172,19 +167,16 @@ Not yet verified or measured
        DDR5 timing set; write-data lanes loaded while their enable is low,
        which the PHY never samples). They are faults a test can't reach,
        not proved equivalent. Rows 23 and 36 are proved equivalent by eqy.
-       Every other row was killed by its named run in the last ``.ci/run``.
-       Row 46 (a write-back met in the enqueue stage marked as issued) has
-       survived collide_24 since write batches stopped ending while one of
-       their write-backs is unpicked, because that run's host writes keep
-       nearly every batch in write mode until the write-back's WR. The
-       scheduler bench's collide_read_only_24 run sends reads only, so that a
-       batch of a single write-back ends before its WR, and it kills the row.
-       That was checked for row 46 alone, not yet in a whole ``make mutants``
-       run. Of the scheduler's rows, 8
-       (waived), 13, 31, 32, 33, 46 and 47 were run again after that change
-       and the others not. Rows 31 and 32 moved onto rewritten lines with their
-       operators when the step table was added (see the planted-fault
-       table's notes).
+       Every other row was killed by its named run in the last ``.ci/run``,
+       row 46 (a write-back met in the enqueue stage marked as issued) among
+       them. It had survived collide_24 since write batches stopped ending
+       while one of their write-backs is unpicked, because that run's host
+       writes keep nearly every batch in write mode until the write-back's
+       WR. The scheduler bench's collide_read_only_24 run sends reads only,
+       so that a batch of a single write-back ends before its WR, and it
+       kills the row in a whole ``make mutants`` run. Rows 31 and 32 moved
+       onto rewritten lines with their operators when the step table was
+       added (see the planted-fault table's notes).
    * - Place and route
      - ``make pnr`` routed nine pieces with no open net and no DRC
        violation, meeting setup and hold at both corners, and each routed

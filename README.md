@@ -90,15 +90,15 @@ parameter set.
 | Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.9% to 87.9%, 88.6% to 89.2% and 87.4% to 89.7% over three seeds each | `make test` (test_random_closed_page) |
 | Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 95.7%, 96.8% and 96.0% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
-| The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.880, with the walk at 0.2500 and 0.2500 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
-| Degraded throughput against healthy, saturated reads | within 2% | 105.9% (garbage channel killed), 107.5% (stuck alert), 101.5% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.879, with the walk at 0.2490 and 0.2490 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
+| Degraded throughput against healthy, saturated reads | within 2% | 105.9% (garbage channel killed), 106.2% (stuck alert), 99.2% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
 | Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.979% of 100,000 through the ports (seed 91, 21 misses listed, measured on the tree before the step table of 128 and the host return queue; the decode path is unchanged since); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
-| Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2498 and 0.2499 lines per cycle against 0.2500 with the bus 70.1% and 69.9% busy (0.2505 and 0.2533 with the bus 73.7% and 73.5% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
-| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines, which is not timed | `make synth` |
+| Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
+| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines and sf_sched before its pick was ranked by source, neither of which is timed | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | nine pieces routed clean and timed at both corners, five of them with the current config, see the layout table below; ten pieces not routed | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
@@ -145,9 +145,9 @@ at the piece's reduced depths. Each such build took 17 to 24 minutes and
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | every unit bench passes (dimm 57, ecc 8, host 5, issue 16, rebuild 1, regs 16 and sched 32 runs, 135 in all); 146 top-level runs pass and four listed known issues fail, and the four that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_ms2_last_writeback seed 142, test_demand_before_patrol seed 134) |
-| `make mutants` | the whole table of 43 rows: 38 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers, and row 46 survived as a listed known survivor since write batches keep their write-backs (the scheduler bench's run collide_read_only_24, added since, kills row 46 when run for it alone); rows 45 to 57 bring back the faults of rows that had left the table |
-| coverage (in `make ci`) | 98.7% of lines, 97.5% of branches and 111 of 113 cover points over every bench and the top-level suite, in the run before the decoder bench's vectors were mended; `DemandBeforePatrol` waits for a failing test |
+| `make test` | every unit bench passes (dimm 57, ecc 8, host 5, issue 16, rebuild 1, regs 16 and sched 33 runs, 136 in all); 148 top-level runs pass, and the two that fail are listed known issues (test_rebuild_share and test_rebuild_share_mix, on the data-bus use at SHARE 64) |
+| `make mutants` | the whole table of 43 rows: 39 killed (row 46 by the scheduler bench's run collide_read_only_24), rows 23 and 36 proved equivalent by eqy, and rows 8 and 14 survive under their two waivers; rows 45 to 57 bring back the faults of rows that had left the table |
+| coverage (in `make ci`) | 98.8% of lines, 97.7% of branches and 115 of 115 cover points over every bench and the top-level suite |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
 | `make beyond-design` | passes, 99.979% flagged; the 100,000 trials took 998 s of wall time and 230 s of CPU on a shared machine |
 | `make test-long` | not ended: one run on the tree before the step table of 128 was stopped after 2 h 14 min of wall time, with none of its five runs ended (see the Known issues) |
