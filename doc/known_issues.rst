@@ -178,24 +178,27 @@ Not yet verified or measured
        onto rewritten lines with their operators when the step table was
        added (see the planted-fault table's notes).
    * - Place and route
-     - ``make pnr`` routed nine pieces with no open net and no DRC
+     - ``make pnr`` routed eleven pieces with no open net and no DRC
        violation, meeting setup and hold at both corners, and each routed
        netlist leaves reset from X with every control output known in
-       Icarus. Five of them (sf_ras_mark, sf_ras_log, sf_host_rd_table,
-       sf_ras_scrub and sf_ras_dev) ran with the current config and SDC, and
-       four (sf_csr, sf_rebuild, sf_refresh and one channel's decoder) with
-       the earlier pin setting and SDC. test_smoke has passed with the routed
-       sf_ras_log in the block, and with synthesized netlists of sf_ras_mark
-       and sf_host_rd_table, but has not run on the other routed netlists.
-       sf_issue at 16 replay entries got through clock tree synthesis on its
-       second attempt with 21 hold endpoints (6,664 on the first) and was
-       stopped in global routing for want of time. sf_host_rd_group failed
-       detailed placement at 45% utilization, and its second attempt at 30%
-       has not run. sf_host_wr_group was stopped in global routing.
-       sf_host_rd_out (40,111 cells), sf_host_wr_port, sf_ecc_encoders,
-       sf_align, sf_ras_bucket and sf_raim (58,938 cells) have not been laid
-       out. The reduced scheduler is 196,611 cells and must be split by its
-       submodules, which has not been done. See Synthesis and timing,
+       Icarus. Of those, sf_ras_mark, sf_ras_log, sf_host_rd_table,
+       sf_ras_scrub, sf_ras_dev, sf_host_wr_port and sf_ras_bucket ran with the
+       current config and SDC and passed test_smoke with their routed
+       netlist in the block, and sf_csr, sf_rebuild, sf_refresh and one
+       channel's decoder ran with the earlier pin setting and SDC and have no
+       test_smoke run. sf_ecc_encoders routed with every net and slack met
+       but four DRC violations at one spot (two input pins' wires on M4),
+       after one attempt. Missed after two attempts: sf_host_wr_group
+       (global routing ended with 105,979 overflowing edges), sf_host_rd_group
+       (hold on the register-file macros' write data, -79.2 ps after the
+       repair's buffer limit) and sf_align (the same, -517.3 ps before
+       repair). sf_issue's second attempt was stopped in global routing and
+       has not been run again from the start. sf_host_rd_out (40,111 cells),
+       sf_raim (58,938 cells) and the scheduler, which must be split by its
+       submodules, have not been laid out. One run of sf_ras_bucket was
+       killed by the machine's out-of-memory killer in detailed routing,
+       when layouts, a CI run and a gate-level build together passed 24 GB,
+       and it was resumed from its global route. See Synthesis and timing,
        Layout results.
    * - Long runs
      - No ``make test-long`` run has ended, and the long runs have not been

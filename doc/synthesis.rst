@@ -464,28 +464,45 @@ time was taken on a shared machine.
 Piece            Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
                                (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
 ================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
-sf_ras_mark      3,702  0      420   53.0 0     0   88.7   0      20.6  513.0  0      25.9  25    2.2
+sf_ras_mark      3,702  0      420   53.0 0     0   88.7   0      20.6  513.0  0      25.9  13    2.2
 sf_ras_log       4,794  0      699   51.5 0     0   956.1  0      17.3  1292.0 0      19.0  34    2.5
-sf_host_rd_table 6,688  0      881   48.1 0     0   762.8  0      26.6  1256.0 0      18.5  48    4.0
-sf_ras_scrub     10,711 0      1,563 49.9 0     0   491.8  0      21.5  1126.0 0      18.1  66    6.3
-sf_ras_dev       23,734 0      2,965 54.1 0     0   971.3  0      27.1  1314.0 0      17.4  87    6.8
+sf_host_rd_table 6,688  0      881   48.1 0     0   762.8  0      26.6  1256.0 0      18.5  27    3.9
+sf_ras_scrub     10,711 0      1,563 49.9 0     0   491.8  0      21.5  1126.0 0      18.1  27    6.3
+sf_ras_dev       23,734 0      2,965 54.1 0     0   971.3  0      27.1  1314.0 0      17.4  24    6.7
+sf_host_wr_port  26,646 0      3,773 49.8 0     0   751.0  0      29.8  809.7  0      18.2  41    8.4
+sf_ecc_encoders  31,219 0      4,338 50.3 0     4   811.8  0      38.5  1207.0 0      16.8  63    9.3
+sf_ras_bucket    29,954 0      3,871 47.3 0     0   111.2  0      39.4  842.9  0      29.3  47    9.9
 sf_csr           10,412 1      1,278 50.8 0     0   1066.0 0      35.6  1380.0 0      5.3   21    4.0
 sf_rebuild       11,648 0      1,442 49.9 0     0   152.9  0      45.1  532.9  0      18.5  21    4.3
 sf_ecc_dec       27,461 0      3,659 48.4 0     0   752.4  0      54.7  1224.0 0      23.0  28    9.3
 sf_refresh       32,230 5      3,899 48.7 0     0   75.5   0      69.1  562.4  0      2.8   32    9.9
 ================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
-The first five pieces ran with the current config and SDC, three at a time
-on an eight-core machine that also ran two testbench builds, so their times
-are long for their size. Most of it is the detailed router on M2 and M3. The
-clock arrival at the leaves was 114 to 182 ps at the slow corner and 62 to
-105 ps at the fast one. Each of the five routed netlists
-passes the reset check with every control output known. test_smoke passed
-with the routed sf_ras_log in the block at ``ErrorLogEntries`` 8, and with
-the synthesized (not routed) netlists of sf_ras_mark and of sf_host_rd_table
-at ``ReadTableDepth`` 8. It has not run on the other routed netlists. The
-last four pieces were routed with the earlier pin setting and SDC, and
-their figures are from that setting.
+The first eight pieces ran with the current config and SDC, three at a time
+on an eight-core machine that also ran testbench builds and, for part of the
+time, a whole CI run, so their times vary more with the load than with their
+size. The clock arrival at the leaves was 114 to 211 ps at the slow corner and
+62 to 129 ps at the fast one. Each routed netlist of the first eight passes
+the reset check with every control output known, and test_smoke passed with
+each in place of its RTL, the block at the piece's layout depths. sf_ras_mark,
+sf_host_rd_table, sf_ras_scrub and sf_ras_dev were routed again only for
+test_smoke, because no routed netlist is kept, and the new runs gave the same
+figures as the earlier ones. The last four pieces were routed with the earlier pin
+setting and SDC, and their figures are from that setting.
+
+sf_ecc_encoders is routed with no open net and meets setup and hold at both
+corners, but the detailed router left four violations at one spot on M4 (a
+short and three end-of-line keep-outs between the wires of two input pins,
+``stripe_data_i[156]`` and ``enc_in_data_i[118]``, next to each other at the
+die edge), so it misses the layout target. Pins placed at least two tracks
+apart are the likely cure, and the second attempt has not run.
+
+sf_ras_bucket, one group's device buckets, first ran for 55 minutes until
+the machine's out-of-memory killer stopped its detailed routing at 90%, when
+three layouts, a CI run and a gate-level build together passed 24 GB. It was
+resumed from its global route, and the table gives the time of that second
+part. Its worst setup path at the slow corner, +111.2 ps, runs from
+``leak_index_i`` into the bucket counts.
 
 sf_csr is routed with no open net and no DRC violation and meets setup and
 hold at both corners. Its routed netlist passes the reset check with the
@@ -523,20 +540,41 @@ request, 897 ps against the 850 ps that the two port budgets leave. The
 unit now registers its population and refresh settings on entry, which
 takes those paths off the ports.
 
+Three pieces missed after two attempts:
+
+* sf_host_wr_group (``Depth`` 8, 12,413 cells after synthesis) takes four
+  ports' 2048-bit lines and drives a 2048-bit read line, so its pins and
+  their wires crowd the die. The first attempt was stopped in global
+  routing. The second ran global routing for 2 h 8 min through 90 extra
+  iterations and ended with 105,979 overflowing edges (M3 and M5 worst), so
+  it stopped there.
+* sf_host_rd_group failed detailed placement at 45% utilization, where its
+  64 fakeregfile tiles take the edges of the die and 154 port buffers found
+  no free site near their pins. At 30% (the ``floorplans`` table of
+  ``syn/run_pnr.sh``) it was placed, but after clock tree synthesis 2,095
+  write-data pins of the register-file macros missed hold by up to
+  107.9 ps, and the hold repair stopped at its buffer limit with 4,045
+  buffers at -79.2 ps.
+* sf_align (``RecordDepth`` 16, 27,580 cells after synthesis) failed at 45%
+  in clock tree synthesis, where four leaf clock buffers found no site
+  beside its FIFO macros. At 30% the tree was built, but 3,200 write-data
+  pins of those macros missed hold by up to 517.3 ps and the hold repair
+  stopped at its buffer limit after 8,316 buffers.
+
+We did not trace the failing hold paths of the two macro pieces. The repair
+had to delay thousands of write-data bits of the macros, which points to the
+macros' clock pins being reached well after the flops that drive them.
+Balancing the macros' clock against the flops' in clock tree synthesis,
+rather than repairing hold on the data, is the next thing to try.
+
 sf_issue at 16 replay entries (``NUM_CORES=4``, 36,543 cells after
 synthesis) failed in clock tree synthesis on its first attempt, with the
-fixed 80 ps port shift. Once the tree was built, 6,664 endpoints missed hold
-at the slow corner by up to 247.2 ps, and the hold repair stopped at its
-buffer limit after 10,120 buffers. In its second attempt, with the ports
-timed against a leaf of its own tree, clock tree synthesis found 21
-endpoints with hold violations and mended them with 20 buffers. That run was
-stopped in global routing after 1 h 54 min for want of time and has no
-sign-off figures, so the attempt is not complete.
+fixed 80 ps port shift, where 6,664 endpoints missed hold by up to 247.2 ps
+and the repair stopped after 10,120 buffers. Its second attempt, with the
+ports timed against a leaf of its own tree, mended 21 hold endpoints with 20
+buffers and was stopped in global routing after 1 h 54 min for want of
+time, so it has no sign-off figures. It was not started again, because a run
+from the start could not have ended in the time left.
 
-sf_host_rd_group failed in detailed placement at 45% core utilization. Its
-64 fakeregfile tiles take the edges of the die, and 154 port buffers found
-no free site near their pins. Its second attempt runs at 30% (the
-``floorplans`` table of ``syn/run_pnr.sh``) and has not been run.
-sf_host_wr_group was stopped in global routing, and sf_host_rd_out,
-sf_host_wr_port, sf_ecc_encoders, sf_align, sf_ras_bucket, sf_sched and
-sf_raim have not been laid out.
+sf_host_rd_out (40,111 cells after synthesis), sf_sched and sf_raim have not
+been laid out.

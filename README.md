@@ -99,35 +99,36 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines and sf_sched before its pick was ranked by source, neither of which is timed | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | nine pieces routed clean and timed at both corners, five of them with the current config, see the layout table below; ten pieces not routed | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | eleven pieces routed clean and timed at both corners, seven of them with the current config and each of those seven passing test_smoke with its routed netlist; sf_ecc_encoders routed with four DRC violations; sf_host_wr_group, sf_host_rd_group and sf_align missed after two attempts; sf_issue, sf_host_rd_out, sf_sched and sf_raim not routed (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
 `make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3`, three at a
 time on a shared eight-core machine. Every port is timed against a leaf of
 the piece's own clock tree at each corner. Every routed piece below has no
-open net and no DRC violation. Slack is in picoseconds at the slow and fast
-corners, area in square micrometres, and the clock column gives the earliest
-and latest leaf arrival at the slow and fast corners.
+open net and, but for sf_ecc_encoders, no DRC violation. Slack is in
+picoseconds at the slow and fast corners, area in square micrometres, and the
+clock column gives the earliest and latest leaf arrival at the slow and fast
+corners. Pieces routed in more than one run give the figures of the last.
 
 | Piece | Size | Cells | Area | Setup slow / fast | Hold slow / fast | Clock slow / fast | Time, memory | Routed netlist from X | test_smoke with the netlist |
 |---|---|---|---|---|---|---|---|---|---|
-| sf_ras_mark | full | 3,702 | 420 | +88.7 / +513.0 | +20.6 / +25.9 | 125-142 / 63-73 | 25 min, 2.2 GB | every control output known | passed with the synthesized netlist; not run on the routed one |
+| sf_ras_mark | full | 3,702 | 420 | +88.7 / +513.0 | +20.6 / +25.9 | 125-142 / 63-73 | 13 min, 2.2 GB | every control output known | passed |
 | sf_ras_log | `Depth` 8 | 4,794 | 699 | +956.1 / +1292.0 | +17.3 / +19.0 | 136-158 / 69-81 | 34 min, 2.5 GB | every control output known | passed, block at `ErrorLogEntries` 8 |
-| sf_host_rd_table | `Depth` 8 | 6,688 | 881 | +762.8 / +1256.0 | +26.6 / +18.5 | 114-132 / 62-76 | 48 min, 4.0 GB | every control output known | passed with the synthesized netlist, block at `ReadTableDepth` 8; not run on the routed one |
-| sf_ras_scrub | full | 10,711 | 1,563 | +491.8 / +1126.0 | +21.5 / +18.1 | 153-175 / 84-100 | 66 min, 6.3 GB | every control output known | not run |
-| sf_ras_dev | full | 23,734 | 2,965 | +971.3 / +1314.0 | +27.1 / +17.4 | 157-182 / 88-105 | 87 min, 6.8 GB | every control output known | not run |
+| sf_host_rd_table | `Depth` 8 | 6,688 | 881 | +762.8 / +1256.0 | +26.6 / +18.5 | 114-132 / 62-76 | 27 min, 3.9 GB | every control output known | passed, block at `ReadTableDepth` 8 |
+| sf_ras_scrub | full | 10,711 | 1,563 | +491.8 / +1126.0 | +21.5 / +18.1 | 153-175 / 84-100 | 27 min, 6.3 GB | every control output known | passed |
+| sf_ras_dev | full | 23,734 | 2,965 | +971.3 / +1314.0 | +27.1 / +17.4 | 157-182 / 88-105 | 24 min, 6.7 GB | every control output known | passed |
+| sf_host_wr_port | `Depth` 8 | 26,646 | 3,773 | +751.0 / +809.7 | +29.8 / +18.2 | 172-205 / 100-124 | 41 min, 8.4 GB | every control output known | passed, block at `AwFifoDepth` 8 |
+| sf_ecc_encoders | the five encoders (`NumDecoders` 0) | 31,219 | 4,338 | +811.8 / +1207.0 | +38.5 / +16.8 | 177-211 / 105-129 | 63 min, 9.3 GB | every control output known | passed; 4 DRC violations left at one spot, so the layout misses |
+| sf_ras_bucket | one group's device buckets | 29,954 | 3,871 | +111.2 / +842.9 | +39.4 / +29.3 | 182-209 / 107-127 | 55 min until killed for memory, then 47 min from its global route, 9.9 GB | every control output known | passed |
 | sf_csr | full | 10,412 | 1,278 | +1066.0 / +1380.0 | +35.6 / +5.3 | not reported | 21 min, 4.0 GB | every control output known | not run |
 | sf_rebuild | full | 11,648 | 1,442 | +152.9 / +532.9 | +45.1 / +18.5 | not reported | 21 min, 4.3 GB | every output known | not run |
 | sf_refresh | full | 32,230 | 3,899 | +75.5 / +562.4 | +69.1 / +2.8 | not reported | 32 min, 9.9 GB | every output known | not run |
 | sf_ecc_dec | one channel's decoder | 27,461 | 3,659 | +752.4 / +1224.0 | +54.7 / +23.0 | not reported | 28 min, 9.3 GB | every control output known | not run |
-| sf_issue | `ReplayEntries` 16 | 36,543 after synthesis | not routed | | after the tree 21 hold endpoints, mended by 20 buffers (6,664 endpoints down to -247.2 ps with the fixed port shift) | | stopped in global routing after 1 h 54 min | | |
-| sf_host_wr_group | `Depth` 8 | 12,413 after synthesis | not routed, stopped in global routing | | | | | | |
-| sf_host_rd_group | return buffer of one group | 9,715 after synthesis | not routed: detailed placement failed at 45% utilization (154 port buffers without a site); the second attempt at 30% has not run | | | | | | |
+| sf_host_wr_group | `Depth` 8 | 12,413 after synthesis | not routed: global routing ended with 105,979 overflow after 2 h 8 min (second attempt) | | | | | | |
+| sf_host_rd_group | return buffer of one group | 9,715 after synthesis | not routed: at 30% utilization (second attempt) 2,095 write-data pins of the register-file macros missed hold by up to 107.9 ps after clock tree synthesis, and the hold repair stopped at its buffer limit at -79.2 ps | | | | | | |
+| sf_align | `RecordDepth` 16 | 27,580 after synthesis | not routed: at 30% utilization (second attempt) 3,200 write-data pins of its FIFO macros missed hold by up to 517.3 ps, and the hold repair stopped at its buffer limit after 8,316 buffers | | | | | | |
+| sf_issue | `ReplayEntries` 16 | 36,543 after synthesis | not routed: its second attempt was stopped in global routing, and it was not started again because it could not end within the time left | | | | | | |
 | sf_host_rd_out | R output stage of one port | 40,111 after synthesis | not laid out | | | | | | |
-| sf_host_wr_port | `Depth` 8 | 23,950 after synthesis | not laid out | | | | | | |
-| sf_ecc_encoders | the five encoders (`NumDecoders` 0) | 25,391 after synthesis | not laid out | | | | | | |
-| sf_align | `RecordDepth` 16 | 27,457 after synthesis (earlier tree) | not laid out | | | | | | |
-| sf_ras_bucket | one group's device buckets | 28,046 after synthesis | not laid out | | | | | | |
 | sf_sched | 16 reads, 8 writes, 4 and 4 maintenance entries, 8 steps | 196,611 after synthesis | not laid out; must be split by its submodules | | | | | | |
 | sf_raim | full | 58,938 after buffering in `make synth` | not laid out | | | | | | |
 
