@@ -417,11 +417,6 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
     end
   endfunction
 
-  // Cycles from the host reads' start, or -1
-  local function longint since(longint at, longint start);
-    return (at < 0) ? -1 : at - start;
-  endfunction
-
   // Cycles from an earlier event to a later one, or -1 if either is missing
   local function longint delay(longint from, longint to);
     return (from < 0 || to < 0) ? -1 : to - from;
@@ -446,8 +441,8 @@ class test_demand_before_patrol extends sf_closure_patrol_base;
       read_delay  = delay(reads[i].accept_time, host_read_at[i]);
       write_delay = delay(host_read_at[i], write_at[i]);
       $display("line %0h (group %0d): AR %0d, host RD %0d, first R %0d, scrub RD %0d, WR %0d cycles after the host reads were sent; host RD %0d cycles after its AR, WR %0d cycles after the host RD",
-               host[i], watched_group[i], since(reads[i].accept_time, start), since(host_read_at[i], start),
-               since(reads[i].first_r_time, start), since(scrub_read_at[i], start), since(write_at[i], start),
+               host[i], watched_group[i], delay(start, reads[i].accept_time), delay(start, host_read_at[i]),
+               delay(start, reads[i].first_r_time), delay(start, scrub_read_at[i]), delay(start, write_at[i]),
                read_delay, write_delay);
       if (read_delay > read_max) read_max = read_delay;
       if (write_delay > write_max) write_max = write_delay;
