@@ -67,8 +67,10 @@ pin_die() {
 macro_channels="MACRO_PLACE_HALO=6 6;MACRO_BLOCKAGE_HALO=1;IO_CONSTRAINTS=$root/syn/clock_pin.tcl"
 declare -A floorplans=(
   # 32 fakeregfile tiles take the die's edges, and the 154 port buffers found no free site
-  # near their pins at 45%, so detailed placement failed
-  [sf_host_rd_group]="CORE_UTILIZATION=30;${macro_channels}"
+  # near their pins at 45%, so detailed placement failed. With the channels the spread of the
+  # macros' clock, from clusters of one to four macros over unequal wires, still left -27.3 ps
+  # of hold, so the macros stand in one regular array.
+  [sf_host_rd_group]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
   # Four leaf clock buffers found no site beside the FIFO macros at 45% in clock tree synthesis
   [sf_align]="CORE_UTILIZATION=30"
   # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed
@@ -83,6 +85,9 @@ declare -A floorplans=(
   # density 0.60 the cells gathered in the middle of the larger die under the wires of every
   # pin, and global placement diverged after inflating them by 217% for routability.
   [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
+  # Its 32 register-file tiles with a 2 um halo left a power channel on M2 between two of them
+  # that the power grid could not repair; they take the same channels as the buffers above
+  [sf_sched_maint]="${macro_channels}"
 )
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
