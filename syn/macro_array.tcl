@@ -32,18 +32,27 @@ set core [$block getCoreArea]
 set core_w [expr {[$core xMax] - [$core xMin]}]
 set core_h [expr {[$core yMax] - [$core yMin]}]
 
-# The column count whose array is closest in aspect to the core and fits it
+# The column count whose array is closest in aspect to the core and fits it, first among the
+# counts that fill every row, then among all
 set best {}
-for {set cols 1} {$cols <= $count} {incr cols} {
-  set rows [expr {($count + $cols - 1) / $cols}]
-  set array_w [expr {$cols * $width + ($cols - 1) * $gap_x}]
-  set array_h [expr {$rows * $height + ($rows - 1) * $gap_y}]
-  if {$array_w > $core_w || $array_h > $core_h} {
-    continue
+foreach pass {full any} {
+  for {set cols 1} {$cols <= $count} {incr cols} {
+    if {$pass eq "full" && $count % $cols != 0} {
+      continue
+    }
+    set rows [expr {($count + $cols - 1) / $cols}]
+    set array_w [expr {$cols * $width + ($cols - 1) * $gap_x}]
+    set array_h [expr {$rows * $height + ($rows - 1) * $gap_y}]
+    if {$array_w > $core_w || $array_h > $core_h} {
+      continue
+    }
+    set miss [expr {abs(log(double($array_w) / $array_h) - log(double($core_w) / $core_h))}]
+    if {$best eq "" || $miss < [lindex $best 0]} {
+      set best [list $miss $cols $rows $array_w $array_h]
+    }
   }
-  set miss [expr {abs(log(double($array_w) / $array_h) - log(double($core_w) / $core_h))}]
-  if {$best eq "" || $miss < [lindex $best 0]} {
-    set best [list $miss $cols $rows $array_w $array_h]
+  if {$best ne ""} {
+    break
   }
 }
 if {$best eq ""} {
