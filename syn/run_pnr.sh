@@ -72,8 +72,8 @@ declare -A floorplans=(
   # of hold, so the macros stand in one regular array.
   [sf_host_rd_group]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
   # Four leaf clock buffers found no site beside the FIFO macros at 45% in clock tree synthesis.
-  # At 30% the macros' clock came far later than the flops', and 3,200 write-data pins missed
-  # hold by up to 517.3 ps, so the macros keep channels and stand in one array as above.
+  # At 30% 3,200 write-data pins of the macros missed hold by up to 517.3 ps and the hold repair
+  # stopped at its buffer limit, so the macros keep channels and stand in one array as above.
   [sf_align]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
   # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed
   [sf_host_wr_group]="$(pin_die 158);${macro_channels/6 6/4 4}"
