@@ -88,8 +88,9 @@ declare -A floorplans=(
   # pin, and global placement diverged after inflating them by 217% for routability.
   [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
   # Its 32 register-file tiles with a 2 um halo left a power channel on M2 between two of them
-  # that the power grid could not repair; they take the same channels as the buffers above
-  [sf_sched_maint]="${macro_channels}"
+  # that the power grid could not repair. With the channels of the buffers above they no longer
+  # fitted the macro placer's area at 45%, so they stand in the same array at 30%.
+  [sf_sched_maint]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
 )
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
