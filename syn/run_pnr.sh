@@ -65,6 +65,9 @@ pin_die() {
 # sf_host_wr_group, which its macros nearly fill) and a blockage of 1 um, and take the clock at
 # the middle of the bottom edge.
 macro_channels="MACRO_PLACE_HALO=6 6;MACRO_BLOCKAGE_HALO=1;IO_CONSTRAINTS=$root/syn/clock_pin.tcl"
+# Every write-data bit of such a macro needs hold buffers (syn/hold_buffers.tcl gives why), more
+# than the repair's default budget on a piece with few other cells
+hold_buffers="PRE_CTS_TCL=$root/syn/hold_buffers.tcl;SF_HOLD_BUFFER_PERCENT=40"
 declare -A floorplans=(
   # 32 fakeregfile tiles take the die's edges, and the 154 port buffers found no free site
   # near their pins at 45%, so detailed placement failed. With the channels the spread of the
@@ -74,7 +77,7 @@ declare -A floorplans=(
   # Four leaf clock buffers found no site beside the FIFO macros at 45% in clock tree synthesis.
   # At 30% 3,200 write-data pins of the macros missed hold by up to 517.3 ps and the hold repair
   # stopped at its buffer limit, so the macros keep channels and stand in one array as above.
-  [sf_align]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
+  [sf_align]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
   # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed
   [sf_host_wr_group]="$(pin_die 158);${macro_channels/6 6/4 4}"
   # 12,805 pins: at 45% two input pins on adjacent M4 tracks left a short and three end-of-line
@@ -89,8 +92,10 @@ declare -A floorplans=(
   [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
   # Its 32 register-file tiles with a 2 um halo left a power channel on M2 between two of them
   # that the power grid could not repair. With the channels of the buffers above they no longer
-  # fitted the macro placer's area at 45%, so they stand in the same array at 30%.
-  [sf_sched_maint]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
+  # fitted the macro placer's area at 45%, so they stand in the same array at 30%. There the
+  # hold repair after the clock tree stopped at its budget of 4,181 buffers with -6.0 ps left on
+  # the 2,048 write-data bits, so it takes the larger budget.
+  [sf_sched_maint]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
 )
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
