@@ -90,6 +90,10 @@ declare -A floorplans=(
   # density 0.60 the cells gathered in the middle of the larger die under the wires of every
   # pin, and global placement diverged after inflating them by 217% for routability.
   [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
+  # Its one combinational path from wb_addr_i through the row lookup of its bank to wr_alloc_o
+  # missed setup at the slow corner by 26.9 ps after routing, where the repair on placement
+  # parasitics had seen it met, so the repair keeps a margin of 50 ps for setup
+  [sf_sched_enq]="SETUP_SLACK_MARGIN=50"
   # Its 32 register-file tiles with a 2 um halo left a power channel on M2 between two of them
   # that the power grid could not repair. With the channels of the buffers above they no longer
   # fitted the macro placer's area at 45%, so they stand in the same array at 30%. There the
