@@ -75,9 +75,11 @@ declare -A floorplans=(
   # of hold, so the macros stand in one regular array.
   [sf_host_rd_group]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
   # Four leaf clock buffers found no site beside the FIFO macros at 45% in clock tree synthesis.
-  # At 30% 3,200 write-data pins of the macros missed hold by up to 517.3 ps and the hold repair
-  # stopped at its buffer limit, so the macros keep channels and stand in one array as above.
-  [sf_align]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
+  # At 30% 3,200 write-data pins of the macros missed hold by up to 517.3 ps, because a leaf of
+  # the macro tree moved away from its macros drove them over a long wire, and the hold repair
+  # stopped at its buffer limit. The macros now keep channels (of 4 um, to fit the die at 45%)
+  # and stand in one array as above.
+  [sf_align]="${macro_channels/6 6/4 4};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
   # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed
   [sf_host_wr_group]="$(pin_die 158);${macro_channels/6 6/4 4}"
   # 12,805 pins: at 45% two input pins on adjacent M4 tracks left a short and three end-of-line
