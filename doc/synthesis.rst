@@ -623,10 +623,11 @@ corrected burst ``data_o`` taken as data.
 Register-file macros written from the ports
 -------------------------------------------
 
-sf_host_rd_group, sf_host_wr_group and sf_align keep their buffers in
-fakeregfile macros whose write data come straight from the piece's ports.
-All three stop in clock tree synthesis, where the flow's hold repair reaches
-its buffer limit (RSZ-0060) on the macros' write-data pins.
+sf_host_rd_group, sf_host_wr_group, sf_align and sf_sched_maint keep their
+buffers in fakeregfile macros whose write data come straight from the
+piece's ports. Each stopped at first in clock tree synthesis, where the
+flow's hold repair reaches its buffer limit (RSZ-0060) on the macros'
+write-data pins.
 
 We traced sf_host_rd_group (32 fakeregfile_128x64 tiles, 1,443 flops, 30%
 utilization) from its placement. TritonCTS builds one tree for the macros'
@@ -662,17 +663,42 @@ clustering changed nothing. ``-no_insertion_delay`` builds one tree for the
 macros and the flops, and its macro skew of 213 to 556 ps gave -279.4 ps.
 ``-macro_clustering_size 1`` stops TritonCTS with a segmentation fault.
 
-The floorplan is the cause that can be changed, so sf_host_rd_group now
-keeps cell sites between its macros (a halo of 6 um with a blockage of
-1 um) and takes its clock at the middle of the bottom edge
+The floorplan is the cause that can be changed, so sf_host_rd_group then
+kept cell sites between its macros (a halo of 6 um with a blockage of 1 um)
+and took its clock at the middle of the bottom edge
 (``syn/clock_pin.tcl``). In that run the flops' clock arrived at 141 to
 160 ps and the macros' at up to 249 ps at the fast corner, and the worst
 hold before repair was -91.4 ps. The repair then stopped at its buffer limit
 with -27.3 ps left after 5,779 buffers, against -79.2 ps after 4,045 buffers
-before. The spread within the macro tree, 107 ps at each corner, is what
-remains. Its upper levels drive clusters of one to four macros of 50 fF
+before. The spread within the macro tree, 107 ps at each corner, was what
+remained. Its upper levels drove clusters of one to four macros of 50 fF
 each over wires of different lengths, and the balancing of the averages
 cannot take it out.
+
+Its third run places the macros as one regular array
+(``syn/macro_array.tcl``, the ``MACRO_PLACEMENT_TCL`` of the piece): the
+32 tiles in 8 columns and 4 rows at the centre of the core, in the order of
+their names, with the same orientation and 12 um of cell sites between
+neighbours. Every leaf of the macro tree then drives a cluster of the same
+shape. ``syn/hold_trace.tcl`` builds the flow's clock tree again on the
+placed database and reports the hold paths before repair with the whole
+clock path. The worst is still ``rrb_wr_data_i`` into ``g_tile[24]``, now
+-31.4 ps:
+
+===== ============== ============ ========== =========== ======
+Corn. Reference leaf Data at pin  Macro wclk Macro hold  Slack
+===== ============== ============ ========== =========== ======
+BC    251.4          320.2        281.5      50          -31.4
+WC    350.5          438.4        386.5      50          -18.1
+===== ============== ============ ========== =========== ======
+
+The macro's clock is now 30 to 36 ps after the reference leaf, and the rest
+of the miss is the budget itself. The minimum input delay of 50 ps and one
+input buffer bring the data no later than the macro's own hold time of 50 ps
+with the 20 ps of hold uncertainty, so every write-data bit needs hold
+buffers even with no skew. The repair mended all 1,797 failing endpoints to
++20 ps with 4,409 buffers (2.9% of the area), within its budget, and the
+piece routed with no violation (see the results above).
 
 sf_host_wr_group (32 fakeregfile_64x64 tiles and 19 flops) was placed on its
 die sized from its 10,434 pins. The first run stopped in the hold repair of
@@ -684,10 +710,42 @@ arrival of 282.3 ps, with the leaf buffer 36.6 um from its macros. The second
 run, with the same channels and clock pin as sf_host_rd_group (a halo of
 4 um, because the macros nearly fill this die), stopped at -18.9 ps after
 6,959 buffers. Both runs got past placement, so the pins no longer crowd the
-die, but global routing was not reached.
+die, but global routing was not reached. Both of its attempts are used, and
+it has not been run with the macro array.
 
-sf_align was placed again at 30% for the trace, which has not been done, and
-has not been run with the channels.
+sf_align (50 fakeregfile_64x64 tiles, 10 per channel) was placed again at
+30% utilization with its earlier floorplan for the trace. The macro tree's
+leaf ``clkbuf_leaf_25_clk_i`` stood far from the four macros it drives, and
+its wire brought ``wclk`` of ``g_chan[3]...g_tile[4]`` a slew of 790 ps and
+332 ps of wire delay at the fast corner:
+
+===== ============== ============ ========== =========== ======
+Corn. Reference leaf Data at pin  Macro wclk Macro hold  Slack
+===== ============== ============ ========== =========== ======
+BC    362.1          453.2        900.5      50          -517.3
+WC    526.0          648.6        1089.1     50          -510.5
+===== ============== ============ ========== =========== ======
+
+The path enters at ``phy_rddata_i[2183]``. The macros' clock arrived at
+236.5 to 900.5 ps at the fast corner, so the cause is the one of
+sf_host_rd_group, larger on the larger die. Its new floorplan takes the
+channels (4 um, to fit the die at 45%), the array and the larger hold-buffer
+budget below.
+
+sf_sched_maint (32 fakeregfile_64x64 tiles for its data buffer of 8 lines)
+first failed in the power grid, which could not repair a channel on M2
+between two macros with a 2 um halo. With the channels of 6 um the macros no
+longer fitted the macro placer's area at 45%. In the array at 30% the worst
+hold before repair, ``mdb_wr_data_i[1556]`` into ``g_tile[24]``, was
+-45.0 ps at the fast corner (reference leaf 250.6 ps, data at 318.3 ps,
+``wclk`` at 293.2 ps) and -41.2 ps at the slow one (343.2, 429.9 and
+401.2 ps), and the repair stopped at its budget of 4,181 buffers with
+-6.0 ps left. The budget is a fifth of the piece's instances, and this piece
+has few cells besides its 2,048 write-data bits, each of which needs about
+two buffers. ``syn/hold_buffers.tcl``, run before clock tree synthesis
+(``PRE_CTS_TCL``), raises the budget of that repair to 40% of the
+instances for sf_sched_maint and sf_align. It changes nothing else of the
+repair.
 
 sf_issue
 --------

@@ -264,6 +264,7 @@ declare -A data_outputs=(
   [sf_ecc_encoders]="enc_out_data_o"
   [sf_host_wr_group]="wdb_rd_data_o"
   [sf_host_rd_group]="rrb_rd_data_o"
+  [sf_host_rd_out]="free_entry_o"
   [sf_host_wr_port]="line_data_o"
   [sf_ras_log]="head_o"
   [sf_sched_maint]="mdb_rd_data_o"

@@ -125,7 +125,7 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_refresh | full, pins two tracks apart | 30,851 | 3,780 | +188.1 / +629.4 | +27.6 / +8.0 | 197-248 / 121-171 | 36 min on 4 cores, 9.6 GB | every output known | passed |
 | sf_ecc_dec | one channel's decoder (`Channel` 0) | 25,458 | 3,514 | +786.9 / +1264.0 | +21.0 / +20.3 | 169-194 / 99-117 | 37 min, 8.2 GB | every control output known | passed |
 | sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins | 12,413 after synthesis | not routed: placed, then the hold repair of clock tree synthesis stopped at its buffer limit on the macros' write data, at -16.1 ps after 5,581 buffers, and at -18.9 ps after 6,959 with cell sites between the macros and the clock pin at mid-edge | | | | | | |
-| sf_host_rd_group | return buffer of one group | 9,715 after synthesis | not routed: the hold repair of clock tree synthesis stopped at its buffer limit on the macros' write data, at -79.2 ps after 4,045 buffers at 30% utilization, and at -27.3 ps after 5,779 with cell sites between the macros and the clock pin at mid-edge | | | | | | |
+| sf_host_rd_group | return buffer of one group, macros in one array with cell sites between them | 22,046 | 2,479 | +63.0 / +449.3 | +33.5 / +19.6 | 199-269 / 122-173 | 42 min, 13.1 GB | every control output known | SMOKE_RD_GROUP |
 | sf_align | `RecordDepth` 16 | 27,580 after synthesis | not routed: at 30% utilization 3,200 write-data pins of its FIFO macros missed hold by up to 517.3 ps, and the hold repair stopped at its buffer limit after 8,316 buffers; not yet run with cell sites between its macros | | | | | | |
 | sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins | 36,822 after synthesis | not routed: global routing ended with 990 overflowing edges near one corner, 39 min from global placement | | | | | | |
 | sf_host_rd_out | R output stage of one port | 40,111 after synthesis | not laid out | | | | | | |
@@ -135,8 +135,8 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 30,201 after synthesis | not laid out | | | | | | |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8 | 18,993 after synthesis | not laid out | | | | | | |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4 | 4,435 after synthesis | not laid out | | | | | | |
-| sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 810 after synthesis | not laid out | | | | | | |
-| sf_sched_ctrl | full | 1,257 after synthesis | not laid out | | | | | | |
+| sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 926 | 105 | +427.2 / +656.0 | +35.6 / +27.4 | 77-86 / 39-44 | 8 min, 1.8 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_ctrl | full | 1,662 | 179 | +538.5 / +712.8 | +24.6 / +22.8 | 108-126 / 51-60 | 4 min, 1.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_raim | full | 58,938 after buffering in `make synth` | not laid out | | | | | | |
 
 Pieces that carry whole lines are bound by
