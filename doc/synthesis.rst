@@ -554,14 +554,21 @@ sf_csr           10,143 1      1,257 50.2 0     0   1018.0 0      22.7  1339.0 0
 sf_rebuild       16,348 0      2,124 47.7 0     0   189.6  0      39.4  545.4  0      18.2  29    5.6
 sf_refresh       30,851 5      3,780 47.9 0     0   188.1  0      27.6  629.4  0      8.0   36    9.6
 sf_ecc_dec       25,458 0      3,514 46.5 0     0   786.9  0      21.0  1264.0 0      20.3  37    8.2
+sf_host_rd_out   43,158 0      5,759 49.1 0     0   496.0  0      34.2  686.7  0      19.0  102   12.5
+sf_host_rd_group 22,046 32     2,479 33.5 0     0   63.0   0      33.5  449.3  0      19.6  42    13.1
+sf_sched_mode    926    0      105   50.7 0     0   427.2  0      35.6  656.0  0      27.4  8     1.8
+sf_sched_ctrl    1,662  0      179   54.1 0     0   538.5  0      24.6  712.8  0      22.8  4     1.3
+sf_sched_bank    27,876 0      3,151 47.0 0     0   127.6  0      26.0  471.2  0      18.9  88    7.8
 ================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
 Every piece ran with the current config and SDC, three at a
 time on an eight-core machine that also ran testbench builds and, for part
 of the time, a whole CI run, so their times vary more with the load than
-with their size. The clock arrival at the leaves was 114 to 347 ps at the
-slow corner and 62 to 227 ps at the fast one, the widest on the large die of
-sf_ecc_encoders. Each of these routed netlists passes the reset check with
+with their size. Where layouts together came near the machine's 24 GB, one
+was paused (SIGSTOP) until another had ended. The times of sf_host_rd_out and
+sf_sched_bank include 19 and 32 minutes paused. The clock arrival at the
+leaves was 77 to 347 ps at the slow corner and 39 to 227 ps at the fast one,
+the widest on the large die of sf_ecc_encoders. Each of these routed netlists passes the reset check with
 every control output known, and test_smoke passed with each in place of its
 RTL, the block at the piece's layout depths.
 
@@ -619,6 +626,28 @@ and hold at both corners. Its worst setup path runs from ``marks_i`` into the
 stage 1 registers (+786.9 ps), and its routed netlist passes the reset check,
 with ``status_o`` known on each of the 32 cycles after reset and the
 corrected burst ``data_o`` taken as data.
+
+sf_host_rd_out, the R output stage of one port with its queue of whole
+lines, is the largest piece routed (43,158 cells). Its worst setup path runs
+from ``rrb_rd_data_i`` to ``rdata_o`` (+496.0 ps), combinational through the
+beat select. Its routed netlist left ``free_entry_o`` unknown after reset:
+that is the table entry of the line at the head of the queue, read from
+storage that is not reset and used only with ``free_valid_o``, which was
+known on every cycle, so the reset check takes it as data. Detailed routing
+peaked at 12.5 GB.
+
+Of the scheduler pieces, sf_sched_mode, sf_sched_ctrl and sf_sched_bank
+routed clean on their first runs. sf_sched_bank's worst setup path runs from
+``row_pick_i`` into ``bank_row_d_o`` (+127.6 ps), the open rows with this
+cycle's picks, which its neighbours use in the same cycle. Its test_smoke
+runs the block with one-rank schedulers, as above. sf_sched_enq's first run
+routed clean and met hold, and its routed netlist passed the reset check and
+test_smoke, but one path missed setup at the slow corner by 26.9 ps: from
+``wb_addr_i`` through the row lookup of its bank (a selection over 128 banks
+and a row compare) to the hit bit of ``wr_alloc_o``, combinational between
+two port budgets of 800 ps. The repair had seen it met on placement
+parasitics, so its second run repairs setup to a margin of 50 ps
+(``SETUP_SLACK_MARGIN``, in the ``floorplans`` table).
 
 Register-file macros written from the ports
 -------------------------------------------

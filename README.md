@@ -124,19 +124,19 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_rebuild | full | 16,348 | 2,124 | +189.6 / +545.4 | +39.4 / +18.2 | 153-173 / 87-100 | 29 min, 5.6 GB | every control output known | passed |
 | sf_refresh | full, pins two tracks apart | 30,851 | 3,780 | +188.1 / +629.4 | +27.6 / +8.0 | 197-248 / 121-171 | 36 min on 4 cores, 9.6 GB | every output known | passed |
 | sf_ecc_dec | one channel's decoder (`Channel` 0) | 25,458 | 3,514 | +786.9 / +1264.0 | +21.0 / +20.3 | 169-194 / 99-117 | 37 min, 8.2 GB | every control output known | passed |
+| sf_host_rd_out | R output stage of one port | 43,158 | 5,759 | +496.0 / +686.7 | +34.2 / +19.0 | 206-238 / 122-144 | 102 min with 19 paused for memory, 12.5 GB | every control output known | passed |
+| sf_host_rd_group | return buffer of one group, macros in one array with cell sites between them | 22,046 | 2,479 | +63.0 / +449.3 | +33.5 / +19.6 | 199-269 / 122-173 | 42 min, 13.1 GB | every control output known | passed |
+| sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 926 | 105 | +427.2 / +656.0 | +35.6 / +27.4 | 77-86 / 39-44 | 8 min, 1.8 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_ctrl | full | 1,662 | 179 | +538.5 / +712.8 | +24.6 / +22.8 | 108-126 / 51-60 | 4 min, 1.3 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins | 12,413 after synthesis | not routed: placed, then the hold repair of clock tree synthesis stopped at its buffer limit on the macros' write data, at -16.1 ps after 5,581 buffers, and at -18.9 ps after 6,959 with cell sites between the macros and the clock pin at mid-edge | | | | | | |
-| sf_host_rd_group | return buffer of one group, macros in one array with cell sites between them | 22,046 | 2,479 | +63.0 / +449.3 | +33.5 / +19.6 | 199-269 / 122-173 | 42 min, 13.1 GB | every control output known | SMOKE_RD_GROUP |
 | sf_align | `RecordDepth` 16 | 27,580 after synthesis | not routed: at 30% utilization 3,200 write-data pins of its FIFO macros missed hold by up to 517.3 ps, and the hold repair stopped at its buffer limit after 8,316 buffers; not yet run with cell sites between its macros | | | | | | |
 | sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins | 36,822 after synthesis | not routed: global routing ended with 990 overflowing edges near one corner, 39 min from global placement | | | | | | |
-| sf_host_rd_out | R output stage of one port | 40,111 after synthesis | not laid out | | | | | | |
 | sf_sched_queue | read queue, `N` 20 | 39,984 after synthesis | not laid out | | | | | | |
 | sf_sched_queue_wr | write queue, `N` 12 | 24,595 after synthesis | not laid out | | | | | | |
-| sf_sched_bank | bank state of rank 0, `Ranks` 1 | 25,626 after synthesis | not laid out | | | | | | |
 | sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 30,201 after synthesis | not laid out | | | | | | |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8 | 18,993 after synthesis | not laid out | | | | | | |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4 | 4,435 after synthesis | not laid out | | | | | | |
-| sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 926 | 105 | +427.2 / +656.0 | +35.6 / +27.4 | 77-86 / 39-44 | 8 min, 1.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_sched_ctrl | full | 1,662 | 179 | +538.5 / +712.8 | +24.6 / +22.8 | 108-126 / 51-60 | 4 min, 1.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_raim | full | 58,938 after buffering in `make synth` | not laid out | | | | | | |
 
 Pieces that carry whole lines are bound by
@@ -148,8 +148,8 @@ sf_top is no longer synthesized for a gate-level test. Its Verilator build
 had passed 14.7 GB and its Icarus build was killed at 13.0 GB on a 24 GB
 machine, so test_smoke runs with one routed piece in place of its RTL and
 the rest of the block in RTL instead (`syn/gate_smoke.py`), the block built
-at the piece's reduced depths. Each such build took 17 to 24 minutes and
-2.8 GB.
+at the piece's reduced depths. Each such build and run took 4 to 24 minutes
+and at most 3.4 GB.
 
 | Check | Result |
 |---|---|
