@@ -169,23 +169,28 @@ Not yet verified or measured
        onto rewritten lines with their operators when the step table was
        added (see the planted-fault table's notes).
    * - Place and route
-     - ``make pnr`` routed twelve pieces with no open net and no DRC
-       violation, meeting setup and hold at both corners, and each routed
+     - ``make pnr`` routed nineteen pieces with no open net and no DRC
+       violation, each with the current config and SDC, and each routed
        netlist leaves reset from X with every control output known in
-       Icarus. All ran with the current config and SDC and passed
-       test_smoke with their routed netlist in the block. sf_ecc_encoders
-       now routes clean on a die sized from its pins, but its detailed
-       routing peaked at 23.6 GB. Misses: sf_host_wr_group
-       and sf_host_rd_group stop in the hold repair of clock tree synthesis
-       on the write data of their register-file macros (-16.1 ps and
-       -27.3 ps left at the repair's buffer limit, the macros' clock later
-       than the flops' and spread by about 100 ps within its own tree), and
-       sf_align stops there too (-517.3 ps before repair) and has not been
-       run with the macro channels. sf_issue, on a die sized from its pins,
-       ends global routing with 990 overflowing edges near one corner.
-       sf_host_rd_out (40,111 cells), the eight scheduler pieces and sf_raim
-       (58,938 cells) have not been laid out. See Synthesis and timing,
-       Layout results.
+       Icarus and passed test_smoke in the block. Eighteen meet setup and
+       hold at both corners. sf_sched_enq misses setup at the slow corner
+       by 7.7 ps on one combinational path from ``wb_addr_i`` to
+       ``wr_alloc_o`` (-26.9 ps in its first run, -7.7 ps with setup
+       repaired to a 50 ps margin), between two port budgets of 800 ps.
+       sf_host_rd_group and sf_align now route clean with their macros in
+       one array with cell sites between them. sf_host_wr_group used both
+       attempts before that cure and stopped in the hold repair of clock
+       tree synthesis (-18.9 ps at the repair's buffer limit) and has not
+       been run with it. sf_issue, on a die sized from its pins, ends global
+       routing with 990 overflowing edges near one corner. sf_sched_maint
+       got through clock tree synthesis with a larger hold-buffer budget,
+       and its detailed routing was stopped by the out-of-memory killer
+       beside two other layouts; it has no result yet. sf_sched_queue,
+       sf_sched_queue_wr, sf_sched_pick and sf_raim (58,938 cells) have not
+       been laid out. sf_ecc_encoders and sf_align peaked at 23.6 GB and
+       15.7 GB in detailed routing, which limits how many layouts run
+       together on a 24 GB machine. See Synthesis and timing, Layout
+       results.
    * - Long runs
      - ``make test-long`` ended once on this release with every run passed
        (README, test plan Long runs), and ``make beyond-design`` passed on

@@ -556,9 +556,11 @@ sf_refresh       30,851 5      3,780 47.9 0     0   188.1  0      27.6  629.4  0
 sf_ecc_dec       25,458 0      3,514 46.5 0     0   786.9  0      21.0  1264.0 0      20.3  37    8.2
 sf_host_rd_out   43,158 0      5,759 49.1 0     0   496.0  0      34.2  686.7  0      19.0  102   12.5
 sf_host_rd_group 22,046 32     2,479 33.5 0     0   63.0   0      33.5  449.3  0      19.6  42    13.1
+sf_align         43,265 50     5,695 49.8 0     0   520.6  0      20.7  662.8  0      10.5  99    15.7
 sf_sched_mode    926    0      105   50.7 0     0   427.2  0      35.6  656.0  0      27.4  8     1.8
 sf_sched_ctrl    1,662  0      179   54.1 0     0   538.5  0      24.6  712.8  0      22.8  4     1.3
 sf_sched_bank    27,876 0      3,151 47.0 0     0   127.6  0      26.0  471.2  0      18.9  88    7.8
+sf_sched_enq     21,079 0      1,965 49.9 0     0   -7.7   -7.7   24.2  394.3  0      23.6  45    5.8
 ================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
 Every piece ran with the current config and SDC, three at a
@@ -567,8 +569,8 @@ of the time, a whole CI run, so their times vary more with the load than
 with their size. Where layouts together came near the machine's 24 GB, one
 was paused (SIGSTOP) until another had ended. The times of sf_host_rd_out and
 sf_sched_bank include 19 and 32 minutes paused. The clock arrival at the
-leaves was 77 to 347 ps at the slow corner and 39 to 227 ps at the fast one,
-the widest on the large die of sf_ecc_encoders. Each of these routed netlists passes the reset check with
+leaves was 77 to 354 ps at the slow corner and 39 to 227 ps at the fast one,
+the widest on the large dies of sf_ecc_encoders and sf_align. Each of these routed netlists passes the reset check with
 every control output known, and test_smoke passed with each in place of its
 RTL, the block at the piece's layout depths.
 
@@ -637,7 +639,7 @@ known on every cycle, so the reset check takes it as data. Detailed routing
 peaked at 12.5 GB.
 
 Of the scheduler pieces, sf_sched_mode, sf_sched_ctrl and sf_sched_bank
-routed clean on their first runs. sf_sched_bank's worst setup path runs from
+routed clean on their first runs and met setup and hold at both corners. sf_sched_bank's worst setup path runs from
 ``row_pick_i`` into ``bank_row_d_o`` (+127.6 ps), the open rows with this
 cycle's picks, which its neighbours use in the same cycle. Its test_smoke
 runs the block with one-rank schedulers, as above. sf_sched_enq's first run
@@ -646,8 +648,16 @@ test_smoke, but one path missed setup at the slow corner by 26.9 ps: from
 ``wb_addr_i`` through the row lookup of its bank (a selection over 128 banks
 and a row compare) to the hit bit of ``wr_alloc_o``, combinational between
 two port budgets of 800 ps. The repair had seen it met on placement
-parasitics, so its second run repairs setup to a margin of 50 ps
-(``SETUP_SLACK_MARGIN``, in the ``floorplans`` table).
+parasitics, so its second run, the one in the table, repairs setup to a
+margin of 50 ps (``SETUP_SLACK_MARGIN``, in the ``floorplans`` table). The
+repair upsized 15 cells on that path, and after routing it still misses by
+7.7 ps at the slow corner, the only failing endpoint. It routed clean, met
+hold and passed the reset check and test_smoke. Both attempts are used, so
+this is a listed miss. The path is combinational from one port to another,
+and the two port budgets of 800 ps leave it 850 ps after the setup
+uncertainty. Its second run was stopped in detailed routing, to keep three
+layouts under the machine's memory, and resumed from its global route, and
+the table gives the time of that part.
 
 Register-file macros written from the ports
 -------------------------------------------
@@ -757,9 +767,14 @@ WC    526.0          648.6        1089.1     50          -510.5
 
 The path enters at ``phy_rddata_i[2183]``. The macros' clock arrived at
 236.5 to 900.5 ps at the fast corner, so the cause is the one of
-sf_host_rd_group, larger on the larger die. Its new floorplan takes the
-channels (4 um, to fit the die at 45%), the array and the larger hold-buffer
-budget below.
+sf_host_rd_group, larger on the larger die. Its new run takes the channels
+(4 um, so that the array of 10 columns and 5 rows fits the die at 45%), the
+array and the larger hold-buffer budget below. Its worst hold before repair
+was then -38.5 ps, on ``g_chan[4]...g_tile[0]``, and the repair mended its
+2,017 failing endpoints to +20 ps with 4,298 buffers (1.8% of the area).
+It routed with no violation and met setup and hold at both corners, with
++10.5 ps of hold at the fast corner into a macro's write data (see the
+results above). Its detailed routing peaked at 15.7 GB.
 
 sf_sched_maint (32 fakeregfile_64x64 tiles for its data buffer of 8 lines)
 first failed in the power grid, which could not repair a channel on M2
@@ -774,7 +789,12 @@ has few cells besides its 2,048 write-data bits, each of which needs about
 two buffers. ``syn/hold_buffers.tcl``, run before clock tree synthesis
 (``PRE_CTS_TCL``), raises the budget of that repair to 40% of the
 instances for sf_sched_maint and sf_align. It changes nothing else of the
-repair.
+repair. In the next run of sf_sched_maint the repair mended its 1,764
+failing endpoints to +20 ps with 5,359 buffers, and the run went on to
+detailed routing. There the machine's out-of-memory killer stopped it in
+the second iteration (9.9 GB), when two other layouts in detailed routing
+and a gate-level build together passed 24 GB. It resumes from its global
+route, and it has no result yet.
 
 sf_issue
 --------
@@ -797,5 +817,9 @@ did.
 Not laid out
 ------------
 
-sf_host_rd_out (40,111 cells after synthesis), the eight scheduler pieces
-and sf_raim have not been laid out.
+sf_sched_queue (39,984 cells after synthesis), sf_sched_queue_wr (24,595),
+sf_sched_pick (30,201) and sf_raim have not been laid out, and
+sf_sched_maint has not finished its detailed routing (above). sf_raim has
+12,434 pins, so a die sized from them is about 188 um square. sf_ecc_encoders
+on a die of 194 um peaked at 23.6 GB, so sf_raim whole is expected to need
+the machine alone.
