@@ -183,9 +183,11 @@ Not yet verified or measured
        tree synthesis (-18.9 ps at the repair's buffer limit) and has not
        been run with it. sf_issue, on a die sized from its pins, ends global
        routing with 990 overflowing edges near one corner. sf_sched_maint
-       got through clock tree synthesis with a larger hold-buffer budget,
-       and its detailed routing was stopped by the out-of-memory killer
-       beside two other layouts; it has no result yet. sf_sched_queue,
+       has had four runs and no routed result: two stopped in the floorplan
+       (power grid, then macro placement), one in the hold repair at its
+       buffer budget (-6.0 ps), and the fourth got through clock tree
+       synthesis with a larger hold-buffer budget, and its detailed routing
+       was stopped by the out-of-memory killer beside two other layouts. sf_sched_queue,
        sf_sched_queue_wr, sf_sched_pick and sf_raim (58,938 cells) have not
        been laid out. sf_ecc_encoders and sf_align peaked at 23.6 GB and
        15.7 GB in detailed routing, which limits how many layouts run
