@@ -664,8 +664,8 @@ Register-file macros written from the ports
 
 sf_host_rd_group, sf_host_wr_group, sf_align and sf_sched_maint keep their
 buffers in fakeregfile macros whose write data come straight from the
-piece's ports. Each stopped at first in clock tree synthesis, where the
-flow's hold repair reaches its buffer limit (RSZ-0060) on the macros'
+piece's ports. Each of them has stopped in clock tree synthesis, where the
+flow's hold repair reached its buffer limit (RSZ-0060) on the macros'
 write-data pins.
 
 We traced sf_host_rd_group (32 fakeregfile_128x64 tiles, 1,443 flops, 30%
