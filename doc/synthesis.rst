@@ -638,8 +638,9 @@ storage that is not reset and used only with ``free_valid_o``, which was
 known on every cycle, so the reset check takes it as data. Detailed routing
 peaked at 12.5 GB.
 
-Of the scheduler pieces, sf_sched_mode, sf_sched_ctrl and sf_sched_bank
-routed clean on their first runs and met setup and hold at both corners. sf_sched_bank's worst setup path runs from
+The scheduler pieces ran with ``NUM_CORES=2``. Of them, sf_sched_mode,
+sf_sched_ctrl and sf_sched_bank routed clean on their first runs and met
+setup and hold at both corners. sf_sched_bank's worst setup path runs from
 ``row_pick_i`` into ``bank_row_d_o`` (+127.6 ps), the open rows with this
 cycle's picks, which its neighbours use in the same cycle. Its test_smoke
 runs the block with one-rank schedulers, as above. sf_sched_enq's first run

@@ -102,7 +102,7 @@ parameter set.
 | Routed, DRC clean, setup and hold slack at both corners | no violation | nineteen pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and eighteen of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint not finished, and sf_sched_queue, sf_sched_queue_wr, sf_sched_pick and sf_raim not laid out (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
-`make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3`, three at a
+`make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces), three at a
 time on a shared eight-core machine. Every port is timed against a leaf of
 the piece's own clock tree at each corner. Every routed piece below has no
 open net and no DRC violation. Slack is in
