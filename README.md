@@ -210,6 +210,7 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 |---|---|---|---|
 | eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) on an earlier tree | 74 minutes |
 | two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 62.1 minutes (3725 s) | 124 minutes |
+| six cores of eight beside two layouts: `HOME=$(mktemp -d) JOBS=6 .ci/run` | at most 30 minutes on eight idle cores | 14.5 minutes (868 s) | 88 minutes |
 
 The two-core run was made on this tree and passed all 351 checks: lint,
 elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
@@ -217,9 +218,12 @@ elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
 `make test-long` and then one layout. Within it the formal tasks took up to
 ten times their CPU time in wall time, because they share the two cores with
 the top-level build at the same priority: replay/row took 173 s of its
-240-second limit. The eight-core time is from an earlier tree with 321
-checks, before the step table of 128, the host return queue and the tests
-added with them, and has not been measured again.
+240-second limit. The six-core run was made on this tree after the layout
+scripts last changed and also passed all 351 checks, while the detailed
+routing of one layout and the gate-level test of another ran beside it. The
+eight-core time is from an earlier tree with 321 checks, before the step
+table of 128, the host return queue and the tests added with them, and has
+not been measured again on idle cores.
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
 hand. `make test-long` runs its top-level tests side by side from one build
