@@ -1,8 +1,8 @@
 # Hold paths of a placed piece after clock tree synthesis and before any hold repair, with the
 # whole clock path of launch and capture, at each corner. It builds the flow's own clock tree
-# again on the placed database (3_place.odb) with the arguments of the flow's CTS step, and
-# times it on placement parasitics, as the flow's hold repair does. SF_TRACE_DIR names the
-# directory for the reports.
+# again on the placed database (3_place.odb) with the arguments of the flow's CTS step, put
+# together as the flow's cts.tcl does (keep the two alike), and times it on placement
+# parasitics, as the flow's hold repair does. SF_TRACE_DIR names the directory for the reports.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 3_place.odb 3_place.sdc
 set reports $::env(SF_TRACE_DIR)
@@ -15,6 +15,9 @@ append_env_var cts_args CTS_CLUSTER_SIZE -sink_clustering_size 1
 append_env_var cts_args CTS_CLUSTER_DIAMETER -sink_clustering_max_diameter 1
 append_env_var cts_args CTS_BUF_LIST -buf_list 1
 append_env_var cts_args CTS_LIB_NAME -library 1
+if {[env_var_exists_and_non_empty CTS_ARGS]} {
+  set cts_args $::env(CTS_ARGS)
+}
 set_dont_use $::env(DONT_USE_CELLS)
 clock_tree_synthesis {*}$cts_args
 set_placement_padding -global \

@@ -65,6 +65,8 @@ pin_die() {
 # sf_host_wr_group, which its macros nearly fill) and a blockage of 1 um, and take the clock at
 # the middle of the bottom edge.
 macro_channels="MACRO_PLACE_HALO=6 6;MACRO_BLOCKAGE_HALO=1;IO_CONSTRAINTS=$root/syn/clock_pin.tcl"
+# The same with a halo of 4 um, for a die that its macros nearly fill
+narrow_channels="${macro_channels/6 6/4 4}"
 # Every write-data bit of such a macro needs hold buffers (syn/hold_buffers.tcl gives why), more
 # than the repair's default budget on a piece with few other cells
 hold_buffers="PRE_CTS_TCL=$root/syn/hold_buffers.tcl;SF_HOLD_BUFFER_PERCENT=40"
@@ -79,9 +81,9 @@ declare -A floorplans=(
   # the macro tree moved away from its macros drove them over a long wire, and the hold repair
   # stopped at its buffer limit. The macros now keep channels (of 4 um, to fit the die at 45%)
   # and stand in one array as above.
-  [sf_align]="${macro_channels/6 6/4 4};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
+  [sf_align]="${narrow_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
   # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed
-  [sf_host_wr_group]="$(pin_die 158);${macro_channels/6 6/4 4}"
+  [sf_host_wr_group]="$(pin_die 158);${narrow_channels}"
   # 12,805 pins: at 45% two input pins on adjacent M4 tracks left a short and three end-of-line
   # violations at the die edge
   [sf_ecc_encoders]="$(pin_die 194);PLACE_DENSITY=0.35"
