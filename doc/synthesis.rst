@@ -563,16 +563,17 @@ sf_sched_bank    27,876 0      3,151 47.0 0     0   127.6  0      26.0  471.2  0
 sf_sched_enq     21,079 0      1,965 49.9 0     0   -7.7   -7.7   24.2  394.3  0      23.6  45    5.8
 ================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
 
-Every piece ran with the current config and SDC, three at a
-time on an eight-core machine that also ran testbench builds and, for part
-of the time, a whole CI run, so their times vary more with the load than
-with their size. Where layouts together came near the machine's 24 GB, one
-was paused (SIGSTOP) until another had ended. The times of sf_host_rd_out and
+Every piece ran with the current config and SDC, three at a time on an
+eight-core machine that also ran testbench builds and, for part of the time,
+a whole CI run, so their times vary more with the load than with their size.
+Where layouts together came near the machine's 24 GB, one was paused
+(SIGSTOP) until another had ended. The times of sf_host_rd_out and
 sf_sched_bank include 19 and 32 minutes paused. The clock arrival at the
 leaves was 77 to 354 ps at the slow corner and 39 to 227 ps at the fast one,
-the widest on the large dies of sf_ecc_encoders and sf_align. Each of these routed netlists passes the reset check with
-every control output known, and test_smoke passed with each in place of its
-RTL, the block at the piece's layout depths.
+the widest on the large dies of sf_ecc_encoders and sf_align. Each of these
+routed netlists passes the reset check with every control output known, and
+test_smoke passed with each in place of its RTL, the block at the piece's
+layout depths.
 
 sf_ecc_encoders has 12,805 pins. At 45% utilization its first run put two
 input pins (``stripe_data_i[156]`` and ``enc_in_data_i[118]``) on adjacent
@@ -734,9 +735,10 @@ WC    350.5          438.4        386.5      50          -18.1
 
 The macro's clock is now 30 to 36 ps after the reference leaf, and the rest
 of the miss is the budget itself. The minimum input delay of 50 ps and one
-input buffer bring the data no later than the macro's own hold time of 50 ps
-with the 20 ps of hold uncertainty, so every write-data bit needs hold
-buffers even with no skew. The repair mended all 1,797 failing endpoints to
+input buffer bring the data 68.8 ps after the reference leaf at the fast
+corner, before the macro's own hold time of 50 ps with the 20 ps of hold
+uncertainty has passed, so every write-data bit needs hold buffers even with
+no skew. The repair mended all 1,797 failing endpoints to
 +20 ps with 4,409 buffers (2.9% of the area), within its budget, and the
 piece routed with no violation (see the results above).
 
