@@ -94,6 +94,9 @@ declare -A floorplans=(
   # density 0.60 the cells gathered in the middle of the larger die under the wires of every
   # pin, and global placement diverged after inflating them by 217% for routability.
   [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
+  # 12,434 pins, nearly all of them five channels' bursts and three whole lines, so its die is
+  # sized from them as sf_ecc_encoders' is, and its cells spread the same way
+  [sf_raim]="$(pin_die 188);PLACE_DENSITY=0.35"
   # Its one combinational path from wb_addr_i through the row lookup of its bank to wr_alloc_o
   # missed setup at the slow corner by 26.9 ps after routing, where the repair on placement
   # parasitics had seen it met, so the repair keeps a margin of 50 ps for setup
