@@ -267,6 +267,7 @@ declare -A data_outputs=(
   [sf_ecc_dec]="data_o"
   [sf_issue]="rd_retire_o wr_retire_o col_requeue_o player_retire_pos_o phy_wrdata_o"
   [sf_ecc_encoders]="enc_out_data_o"
+  [sf_raim]="enc_in_data_o rrb_wr_data_o mdb_wr_data_o"
   [sf_host_wr_group]="wdb_rd_data_o"
   [sf_host_rd_group]="rrb_rd_data_o"
   [sf_host_rd_out]="free_entry_o"
