@@ -169,30 +169,41 @@ Not yet verified or measured
        onto rewritten lines with their operators when the step table was
        added (see the planted-fault table's notes).
    * - Place and route
-     - ``make pnr`` routed nineteen pieces with no open net and no DRC
+     - ``make pnr`` routed twenty-two pieces with no open net and no DRC
        violation, each with the current config and SDC, and each routed
        netlist leaves reset from X with every control output known in
-       Icarus and passed test_smoke in the block. Eighteen meet setup and
+       Icarus and passed test_smoke in the block. Twenty meet setup and
        hold at both corners. sf_sched_enq misses setup at the slow corner
        by 7.7 ps on one combinational path from ``wb_addr_i`` to
        ``wr_alloc_o`` (-26.9 ps in its first run, -7.7 ps with setup
        repaired to a 50 ps margin), between two port budgets of 800 ps.
-       sf_host_rd_group and sf_align now route clean with their macros in
-       one array with cell sites between them. sf_host_wr_group used both
-       attempts before that cure and stopped in the hold repair of clock
-       tree synthesis (-18.9 ps at the repair's buffer limit) and has not
-       been run with it. sf_issue, on a die sized from its pins, ends global
-       routing with 990 overflowing edges near one corner. sf_sched_maint
-       has had four runs and no routed result: two stopped in the floorplan
-       (power grid, then macro placement), one in the hold repair at its
-       buffer budget (-6.0 ps), and the fourth got through clock tree
-       synthesis with a larger hold-buffer budget, and its detailed routing
-       was stopped by the out-of-memory killer beside two other layouts. sf_sched_queue,
-       sf_sched_queue_wr, sf_sched_pick and sf_raim (58,938 cells) have not
-       been laid out. sf_ecc_encoders and sf_align peaked at 23.6 GB and
-       15.7 GB in detailed routing, which limits how many layouts run
-       together on a 24 GB machine. See Synthesis and timing, Layout
-       results.
+       sf_sched_pick misses setup at the slow corner by up to 625.9 ps on
+       102 endpoints, 87 of them outputs reached combinationally from the
+       candidate addresses through the hazard check and the pick (1,476 ps
+       of logic and wire against the 850 ps that two port budgets leave);
+       in the block those addresses are the queues' registers, and the
+       block's own path has not been timed since the pick was ranked by
+       source. Its second run was not made, because the same SDC cannot
+       close 626 ps; it takes a change of the port budgets or a register
+       in the pick. sf_host_rd_group and sf_align now route clean with
+       their macros in one array with cell sites between them.
+       sf_host_wr_group used both attempts before that cure and stopped in
+       the hold repair of clock tree synthesis (-18.9 ps at the repair's
+       buffer limit) and has not been run with it. sf_issue, on a die sized
+       from its pins, ends global routing with 990 overflowing edges near
+       one corner. sf_sched_maint has had four runs and no routed result:
+       two stopped in the floorplan (power grid, then macro placement), one
+       in the hold repair at its buffer budget (-6.0 ps), and the fourth got
+       through clock tree synthesis with a larger hold-buffer budget, and
+       its detailed routing was stopped by the out-of-memory killer beside
+       two other layouts. sf_raim, whole on a die of 188 um, placed and
+       routed globally with no overflow, alone on the machine, but its
+       detailed routing with six threads passed 20 GB and was stopped by
+       the out-of-memory killer at 24.4 GB; its second run, from the global
+       route with three threads, has no result yet. sf_ecc_encoders,
+       sf_raim and sf_align reached 23.6 GB, 24.4 GB and 15.7 GB in
+       detailed routing, which limits how many layouts run together on a
+       24 GB machine. See Synthesis and timing, Layout results.
    * - Long runs
      - ``make test-long`` ended once on this release with every run passed
        (README, test plan Long runs), and ``make beyond-design`` passed on

@@ -538,37 +538,40 @@ otherwise. Slack is in picoseconds, hold slack is the worst one, cells
 exclude tap and filler cells, and area is the standard-cell area. The run
 time was taken on a shared machine.
 
-================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
-Piece            Cells  Macros Area  Util Open  DRC WC     WC     WC    BC     BC     BC    Time  Memory
-                               (um2) (%)  nets      setup  TNS    hold  setup  TNS    hold  (min) (GB)
-================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
-sf_ras_mark      3,702  0      420   53.0 0     0   88.7   0      20.6  513.0  0      25.9  13    2.2
-sf_ras_log       4,794  0      699   51.5 0     0   956.1  0      17.3  1292.0 0      19.0  34    2.5
-sf_host_rd_table 6,688  0      881   48.1 0     0   762.8  0      26.6  1256.0 0      18.5  27    3.9
-sf_ras_scrub     10,711 0      1,563 49.9 0     0   491.8  0      21.5  1126.0 0      18.1  27    6.3
-sf_ras_dev       23,734 0      2,965 54.1 0     0   971.3  0      27.1  1314.0 0      17.4  24    6.7
-sf_host_wr_port  26,646 0      3,773 49.8 0     0   751.0  0      29.8  809.7  0      18.2  41    8.4
-sf_ras_bucket    29,954 0      3,871 47.3 0     0   111.2  0      39.4  842.9  0      29.3  47    9.9
-sf_ecc_encoders  34,103 0      4,651 12.6 0     0   512.8  0      45.0  1046.0 0      17.9  56    23.6
-sf_csr           10,143 1      1,257 50.2 0     0   1018.0 0      22.7  1339.0 0      7.8   17    4.1
-sf_rebuild       16,348 0      2,124 47.7 0     0   189.6  0      39.4  545.4  0      18.2  29    5.6
-sf_refresh       30,851 5      3,780 47.9 0     0   188.1  0      27.6  629.4  0      8.0   36    9.6
-sf_ecc_dec       25,458 0      3,514 46.5 0     0   786.9  0      21.0  1264.0 0      20.3  37    8.2
-sf_host_rd_out   43,158 0      5,759 49.1 0     0   496.0  0      34.2  686.7  0      19.0  102   12.5
-sf_host_rd_group 22,046 32     2,479 33.5 0     0   63.0   0      33.5  449.3  0      19.6  42    13.1
-sf_align         43,265 50     5,695 49.8 0     0   520.6  0      20.7  662.8  0      10.5  99    15.7
-sf_sched_mode    926    0      105   50.7 0     0   427.2  0      35.6  656.0  0      27.4  8     1.8
-sf_sched_ctrl    1,662  0      179   54.1 0     0   538.5  0      24.6  712.8  0      22.8  4     1.3
-sf_sched_bank    27,876 0      3,151 47.0 0     0   127.6  0      26.0  471.2  0      18.9  88    7.8
-sf_sched_enq     21,079 0      1,965 49.9 0     0   -7.7   -7.7   24.2  394.3  0      23.6  45    5.8
-================ ====== ====== ===== ==== ===== === ====== ====== ===== ====== ====== ===== ===== ======
+================= ====== ====== ===== ==== ===== === ====== ========= ===== ====== ====== ===== ===== ======
+Piece             Cells  Macros Area  Util Open  DRC WC     WC        WC    BC     BC     BC    Time  Memory
+                                (um2) (%)  nets      setup  TNS       hold  setup  TNS    hold  (min) (GB)
+================= ====== ====== ===== ==== ===== === ====== ========= ===== ====== ====== ===== ===== ======
+sf_ras_mark       3,702  0      420   53.0 0     0   88.7   0         20.6  513.0  0      25.9  13    2.2
+sf_ras_log        4,794  0      699   51.5 0     0   956.1  0         17.3  1292.0 0      19.0  34    2.5
+sf_host_rd_table  6,688  0      881   48.1 0     0   762.8  0         26.6  1256.0 0      18.5  27    3.9
+sf_ras_scrub      10,711 0      1,563 49.9 0     0   491.8  0         21.5  1126.0 0      18.1  27    6.3
+sf_ras_dev        23,734 0      2,965 54.1 0     0   971.3  0         27.1  1314.0 0      17.4  24    6.7
+sf_host_wr_port   26,646 0      3,773 49.8 0     0   751.0  0         29.8  809.7  0      18.2  41    8.4
+sf_ras_bucket     29,954 0      3,871 47.3 0     0   111.2  0         39.4  842.9  0      29.3  47    9.9
+sf_ecc_encoders   34,103 0      4,651 12.6 0     0   512.8  0         45.0  1046.0 0      17.9  56    23.6
+sf_csr            10,143 1      1,257 50.2 0     0   1018.0 0         22.7  1339.0 0      7.8   17    4.1
+sf_rebuild        16,348 0      2,124 47.7 0     0   189.6  0         39.4  545.4  0      18.2  29    5.6
+sf_refresh        30,851 5      3,780 47.9 0     0   188.1  0         27.6  629.4  0      8.0   36    9.6
+sf_ecc_dec        25,458 0      3,514 46.5 0     0   786.9  0         21.0  1264.0 0      20.3  37    8.2
+sf_host_rd_out    43,158 0      5,759 49.1 0     0   496.0  0         34.2  686.7  0      19.0  102   12.5
+sf_host_rd_group  22,046 32     2,479 33.5 0     0   63.0   0         33.5  449.3  0      19.6  42    13.1
+sf_align          43,265 50     5,695 49.8 0     0   520.6  0         20.7  662.8  0      10.5  99    15.7
+sf_sched_mode     926    0      105   50.7 0     0   427.2  0         35.6  656.0  0      27.4  8     1.8
+sf_sched_ctrl     1,662  0      179   54.1 0     0   538.5  0         24.6  712.8  0      22.8  4     1.3
+sf_sched_bank     27,876 0      3,151 47.0 0     0   127.6  0         26.0  471.2  0      18.9  88    7.8
+sf_sched_enq      21,079 0      1,965 49.9 0     0   -7.7   -7.7      24.2  394.3  0      23.6  45    5.8
+sf_sched_queue    40,880 0      4,459 46.4 0     0   173.6  0         48.6  535.7  0      24.4  99    12.3
+sf_sched_queue_wr 25,283 0      2,789 46.7 0     0   223.8  0         38.2  559.4  0      19.6  47    9.5
+sf_sched_pick     34,668 0      3,630 52.7 0     0   -625.9 -32,953.7 46.4  134.7  0      19.8  77    9.8
+================= ====== ====== ===== ==== ===== === ====== ========= ===== ====== ====== ===== ===== ======
 
 Every piece ran with the current config and SDC, three at a time on an
 eight-core machine that also ran testbench builds and, for part of the time,
 a whole CI run, so their times vary more with the load than with their size.
 Where layouts together came near the machine's 24 GB, one was paused
-(SIGSTOP) until another had ended. The times of sf_host_rd_out and
-sf_sched_bank include 19 and 32 minutes paused. The clock arrival at the
+(SIGSTOP) until another had ended. The times of sf_host_rd_out,
+sf_sched_bank and sf_sched_queue include 19, 32 and 16 minutes paused. The clock arrival at the
 leaves was 77 to 354 ps at the slow corner and 39 to 227 ps at the fast one,
 the widest on the large dies of sf_ecc_encoders and sf_align. Each of these
 routed netlists passes the reset check with every control output known, and
@@ -639,7 +642,8 @@ storage that is not reset and used only with ``free_valid_o``, which was
 known on every cycle, so the reset check takes it as data. Detailed routing
 peaked at 12.5 GB.
 
-The scheduler pieces ran with ``NUM_CORES=2``. Of them, sf_sched_mode,
+The scheduler pieces ran with ``NUM_CORES=2``, except the two queue sides
+and sf_sched_pick, which ran with 3. Of them, sf_sched_mode,
 sf_sched_ctrl and sf_sched_bank routed clean on their first runs and met
 setup and hold at both corners. sf_sched_bank's worst setup path runs from
 ``row_pick_i`` into ``bank_row_d_o`` (+127.6 ps), the open rows with this
@@ -660,6 +664,31 @@ and the two port budgets of 800 ps leave it 850 ps after the setup
 uncertainty. Its second run was stopped in detailed routing, to keep three
 layouts under the machine's memory, and resumed from its global route, and
 the table gives the time of that part.
+
+The read queue (sf_sched_queue, ``N`` 20) and the write queue
+(sf_sched_queue_wr, ``N`` 12) routed clean on their first runs and met setup
+and hold at both corners. The read queue's worst setup path runs from
+``age_cap_i`` into its row-overflow flags (+173.6 ps), and the write queue's
+from ``alloc_i`` to ``alloc_bank_idle_o`` (+223.8 ps), combinational from
+port to port. Both routed netlists pass the reset check and test_smoke.
+
+sf_sched_pick routed clean, met hold at both corners and setup at the fast
+one, and its routed netlist passed the reset check and test_smoke, but at
+the slow corner 102 endpoints miss setup, by up to 625.9 ps (TNS
+-32,953.7 ps). 87 of them are outputs (``row_pick_o``, ``col_pick_o`` and
+``col_slot_o``) reached combinationally from ``rd_addr_i`` and
+``wr_addr_i`` through the hazard check and the pick: the worst, from
+``wr_addr_i[187]`` to ``col_pick_o[42]``, has 1,476 ps of logic and wire
+against the 850 ps that the two port budgets of 800 ps leave after the setup
+uncertainty. The other 15 are flops of ``rd_col_start_q``, by up to 6.7 ps,
+from the same inputs. The setup repair on global-route parasitics reported
+that it could not repair them (RSZ-0062). In the block, the candidate
+addresses are the queues' registers, so these paths begin at a clock edge
+rather than 800 ps after it, but the block's own path has not been timed:
+sf_sched was last synthesized before its pick was ranked by source. A
+second run with the same SDC was not made, because the repair had already
+stopped with the paths 626 ps short, and closing them takes either a change
+of the piece's port budgets or a register in the pick. It is a listed miss.
 
 Register-file macros written from the ports
 -------------------------------------------
@@ -817,12 +846,21 @@ from the corners is the next thing to try, and the detailed routing of a die
 this size is expected to need most of a 24 GB machine, as sf_ecc_encoders
 did.
 
-Not laid out
-------------
+sf_raim
+-------
 
-sf_sched_queue (39,984 cells after synthesis), sf_sched_queue_wr (24,595),
-sf_sched_pick (30,201) and sf_raim have not been laid out, and
-sf_sched_maint has not finished its detailed routing (above). sf_raim has
-12,434 pins, so a die sized from them is about 188 um square. sf_ecc_encoders
-on a die of 194 um peaked at 23.6 GB, so sf_raim whole is expected to need
-the machine alone.
+sf_raim is laid out whole, on a die of 188 um square sized from its 12,434
+pins: the five channels' decoded bursts (3,200 bits), the five encoder
+inputs (2,560), the write line (2,048) and the read line on both of its
+outputs, to the host return buffer and to the maintenance data buffer
+(2,048 each). Its cells fill 24% of the core, so placement spreads them at a
+density of 0.35, as for sf_ecc_encoders. It was run alone on the machine.
+Synthesis, placement, clock tree synthesis (760 hold buffers) and global
+routing took 19.5 minutes, and global routing ended with no overflow
+(760 mm of wire on 61,551 nets). Detailed routing with six threads grew to
+9.5 GB at 10% of its first iteration and 20.3 GB at 30%, and the
+out-of-memory killer stopped it at 24.4 GB, 10 minutes in, at 70% of that
+iteration. sf_align with three threads had grown to 11.4 GB at the same
+point and peaked at 15.7 GB, which suggests that the router's memory rises
+with the threads it runs. The second run resumes from the global route with three threads,
+again alone on the machine.

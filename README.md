@@ -99,10 +99,10 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines and sf_sched before its pick was ranked by source, neither of which is timed | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | nineteen pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and eighteen of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint not finished, and sf_sched_queue, sf_sched_queue_wr, sf_sched_pick and sf_raim not laid out (see the layout table below) | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-two pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick by 625.9 ps on port-to-port paths, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint and sf_raim not finished (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
-`make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces), three at a
+`make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces but the queue sides and sf_sched_pick), three at a
 time on a shared eight-core machine. Every port is timed against a leaf of
 the piece's own clock tree at each corner. Every routed piece below has no
 open net and no DRC violation. Slack is in
@@ -134,10 +134,10 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization | 4,435 after synthesis | not routed yet: placed and through clock tree synthesis with 5,359 hold buffers, then its detailed routing was stopped by the machine's out-of-memory killer beside two other layouts; it resumes from its global route | | | | | | |
 | sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins | 12,413 after synthesis | not routed: placed, then the hold repair of clock tree synthesis stopped at its buffer limit on the macros' write data, at -16.1 ps after 5,581 buffers, and at -18.9 ps after 6,959 with cell sites between the macros and the clock pin at mid-edge | | | | | | |
 | sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins | 36,822 after synthesis | not routed: global routing ended with 990 overflowing edges near one corner, 39 min from global placement | | | | | | |
-| sf_sched_queue | read queue, `N` 20 | 39,984 after synthesis | not laid out | | | | | | |
-| sf_sched_queue_wr | write queue, `N` 12 | 24,595 after synthesis | not laid out | | | | | | |
-| sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 30,201 after synthesis | not laid out | | | | | | |
-| sf_raim | full | 58,938 after buffering in `make synth` | not laid out | | | | | | |
+| sf_sched_queue | read queue, `N` 20 | 40,880 | 4,459 | +173.6 / +535.7 | +48.6 / +24.4 | 179-237 / 108-147 | 99 min with 16 paused for memory, 12.3 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_queue_wr | write queue, `N` 12 | 25,283 | 2,789 | +223.8 / +559.4 | +38.2 / +19.6 | 129-166 / 74-97 | 47 min, 9.5 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 34,668 | 3,630 | **-625.9** / +134.7 | +46.4 / +19.8 | 132-170 / 76-105 | 77 min, 9.8 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_raim | full, die 188 um square from its 12,434 pins | 58,938 after buffering in `make synth` | not routed yet: placed and globally routed with no overflow in 19.5 min, alone on the machine; detailed routing with six threads was stopped by the out-of-memory killer at 24.4 GB; a second run from the global route with three threads | | | | | | |
 
 Pieces that carry whole lines are bound by
 their pins, and their dies are sized from them with the pins two tracks
@@ -210,7 +210,7 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 |---|---|---|---|
 | eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) on an earlier tree | 74 minutes |
 | two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 62.1 minutes (3725 s) | 124 minutes |
-| six cores of eight beside two layouts: `HOME=$(mktemp -d) JOBS=6 .ci/run` | at most 30 minutes on eight idle cores | 14.5 minutes (868 s) | 88 minutes |
+| six cores of eight beside one layout: `HOME=$(mktemp -d) JOBS=6 .ci/run` | at most 30 minutes on eight idle cores | 15.3 minutes (916 s) | 88 minutes |
 
 The two-core run was made on this tree and passed all 351 checks: lint,
 elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
@@ -220,7 +220,7 @@ ten times their CPU time in wall time, because they share the two cores with
 the top-level build at the same priority: replay/row took 173 s of its
 240-second limit. The six-core run was made on this tree after the layout
 scripts last changed and also passed all 351 checks, while the detailed
-routing of one layout and the gate-level test of another ran beside it. The
+routing of one layout and then its gate-level test ran beside it. The
 eight-core time is from an earlier tree with 321 checks, before the step
 table of 128, the host return queue and the tests added with them, and has
 not been measured again on idle cores.
