@@ -199,8 +199,10 @@ Not yet verified or measured
        two other layouts. sf_raim, whole on a die of 188 um, placed and
        routed globally with no overflow, alone on the machine, but its
        detailed routing with six threads passed 20 GB and was stopped by
-       the out-of-memory killer at 24.4 GB; its second run, from the global
-       route with three threads, has no result yet. sf_ecc_encoders,
+       the out-of-memory killer at 24.4 GB, and its second run, from the
+       global route with three threads, reached 20.6 GB at 40% of the first
+       iteration and was stopped. It is to be laid out by a parameter for
+       the channels it holds, which has not been built. sf_ecc_encoders,
        sf_raim and sf_align reached 23.6 GB, 24.4 GB and 15.7 GB in
        detailed routing, which limits how many layouts run together on a
        24 GB machine. See Synthesis and timing, Layout results.

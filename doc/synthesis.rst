@@ -860,7 +860,18 @@ routing took 19.5 minutes, and global routing ended with no overflow
 (760 mm of wire on 61,551 nets). Detailed routing with six threads grew to
 9.5 GB at 10% of its first iteration and 20.3 GB at 30%, and the
 out-of-memory killer stopped it at 24.4 GB, 10 minutes in, at 70% of that
-iteration. sf_align with three threads had grown to 11.4 GB at the same
-point and peaked at 15.7 GB, which suggests that the router's memory rises
-with the threads it runs. The second run resumes from the global route with three threads,
-again alone on the machine.
+iteration. The second run resumed from the global route with three
+threads, again alone on the machine. Its memory followed the
+first run's within 0.5 GB (9.0 GB at 10%, 19.9 GB at 30%), so the number
+of threads does not set it, and it was stopped at 40% of its first
+iteration with a peak of 20.6 GB, past the 20 GB for which sf_raim runs
+whole. Both runs used their memory in the first 30% of the first iteration,
+where sf_align, on a die of 189 um, also took most of its 15.7 GB.
+
+sf_raim is therefore to be laid out by a parameter that sets how many
+channels' check and rebuild logic it holds. Its die is sized by its ports,
+not its cells, so such a piece helps only where it narrows them: the bursts,
+encoder inputs and line slices of the channels it does not hold must leave
+its ports, as ``Channel`` selects one decoder of sf_ecc_dec, and test_smoke
+then takes the routed netlist in the instances whose parameters match. This
+has not been built.

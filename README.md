@@ -99,7 +99,7 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines and sf_sched before its pick was ranked by source, neither of which is timed | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-two pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick by 625.9 ps on port-to-port paths, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint and sf_raim not finished (see the layout table below) | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-two pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick by 625.9 ps on port-to-port paths, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint not finished, and sf_raim passed 20 GB whole and is not yet laid out by channels (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
 `make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces but the queue sides and sf_sched_pick), three at a
@@ -137,7 +137,7 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_queue | read queue, `N` 20 | 40,880 | 4,459 | +173.6 / +535.7 | +48.6 / +24.4 | 179-237 / 108-147 | 99 min with 16 paused for memory, 12.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_queue_wr | write queue, `N` 12 | 25,283 | 2,789 | +223.8 / +559.4 | +38.2 / +19.6 | 129-166 / 74-97 | 47 min, 9.5 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 34,668 | 3,630 | **-625.9** / +134.7 | +46.4 / +19.8 | 132-170 / 76-105 | 77 min, 9.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_raim | full, die 188 um square from its 12,434 pins | 58,938 after buffering in `make synth` | not routed yet: placed and globally routed with no overflow in 19.5 min, alone on the machine; detailed routing with six threads was stopped by the out-of-memory killer at 24.4 GB; a second run from the global route with three threads | | | | | | |
+| sf_raim | full, die 188 um square from its 12,434 pins | 58,938 after buffering in `make synth` | not routed: placed and globally routed with no overflow in 19.5 min, alone on the machine; detailed routing passed 20 GB in both runs, with six threads (stopped by the out-of-memory killer at 24.4 GB) and with three (stopped at 20.6 GB), so it is to be laid out by a parameter for the channels it holds, which has not been built | | | | | | |
 
 Pieces that carry whole lines are bound by
 their pins, and their dies are sized from them with the pins two tracks
