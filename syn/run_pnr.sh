@@ -273,7 +273,9 @@ declare -A data_outputs=(
   [sf_host_rd_out]="free_entry_o"
   [sf_host_wr_port]="line_data_o"
   [sf_ras_log]="head_o"
-  [sf_sched_maint]="mdb_rd_data_o"
+  # The write-back head's step, address and flags are read from the wait FIFO and the step table,
+  # and go with wb_valid_o
+  [sf_sched_maint]="mdb_rd_data_o wb_slot_o wb_addr_o wb_poison_o wb_walk_o wb_drop_o"
 )
 # The block's depths, or ranks held, in test_smoke for each piece laid out at a reduced size, as
 # sf_top parameters
