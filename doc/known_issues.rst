@@ -169,10 +169,10 @@ Not yet verified or measured
        onto rewritten lines with their operators when the step table was
        added (see the planted-fault table's notes).
    * - Place and route
-     - ``make pnr`` routed twenty-two pieces with no open net and no DRC
+     - ``make pnr`` routed twenty-three pieces with no open net and no DRC
        violation, each with the current config and SDC, and each routed
        netlist leaves reset from X with every control output known in
-       Icarus and passed test_smoke in the block. Twenty meet setup and
+       Icarus and passed test_smoke in the block. Twenty-one meet setup and
        hold at both corners. sf_sched_enq misses setup at the slow corner
        by 7.7 ps on one combinational path from ``wb_addr_i`` to
        ``wr_alloc_o`` (-26.9 ps in its first run, -7.7 ps with setup
@@ -191,12 +191,12 @@ Not yet verified or measured
        the hold repair of clock tree synthesis (-18.9 ps at the repair's
        buffer limit) and has not been run with it. sf_issue, on a die sized
        from its pins, ends global routing with 990 overflowing edges near
-       one corner. sf_sched_maint has had four runs and no routed result:
-       two stopped in the floorplan (power grid, then macro placement), one
-       in the hold repair at its buffer budget (-6.0 ps), and the fourth got
-       through clock tree synthesis with a larger hold-buffer budget, and
-       its detailed routing was stopped by the out-of-memory killer beside
-       two other layouts. sf_raim, whole on a die of 188 um, placed and
+       one corner. sf_sched_maint routed clean in its fourth run, two more
+       than a piece's two attempts: two stopped in the floorplan (power
+       grid, then macro placement), one in the hold repair at its buffer
+       budget (-6.0 ps), and the fourth, with a larger hold-buffer budget,
+       was stopped in detailed routing by the out-of-memory killer beside
+       two other layouts and resumed from its global route. sf_raim, whole on a die of 188 um, placed and
        routed globally with no overflow, alone on the machine, but its
        detailed routing with six threads passed 20 GB and was stopped by
        the out-of-memory killer at 24.4 GB, and its second run, from the

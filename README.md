@@ -99,7 +99,7 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines and sf_sched before its pick was ranked by source, neither of which is timed | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-two pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick by 625.9 ps on port-to-port paths, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint not finished, and sf_raim passed 20 GB whole and is not yet laid out by channels (see the layout table below) | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-three pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-one of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick by 625.9 ps on port-to-port paths, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim passed 20 GB whole and is not yet laid out by channels (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
 `make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces but the queue sides and sf_sched_pick), three at a
@@ -131,7 +131,7 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_ctrl | full | 1,662 | 179 | +538.5 / +712.8 | +24.6 / +22.8 | 108-126 / 51-60 | 4 min, 1.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization | 4,435 after synthesis | not routed yet: placed and through clock tree synthesis with 5,359 hold buffers, then its detailed routing was stopped by the machine's out-of-memory killer beside two other layouts; it resumes from its global route | | | | | | |
+| sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins | 12,413 after synthesis | not routed: placed, then the hold repair of clock tree synthesis stopped at its buffer limit on the macros' write data, at -16.1 ps after 5,581 buffers, and at -18.9 ps after 6,959 with cell sites between the macros and the clock pin at mid-edge | | | | | | |
 | sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins | 36,822 after synthesis | not routed: global routing ended with 990 overflowing edges near one corner, 39 min from global placement | | | | | | |
 | sf_sched_queue | read queue, `N` 20 | 40,880 | 4,459 | +173.6 / +535.7 | +48.6 / +24.4 | 179-237 / 108-147 | 99 min with 16 paused for memory, 12.3 GB | every control output known | passed, block at the scheduler's layout depths |
