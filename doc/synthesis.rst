@@ -863,15 +863,15 @@ did.
 sf_raim
 -------
 
-sf_raim is laid out whole, on a die of 188 um square sized from its 12,434
+sf_raim ran whole, on a die of 188 um square sized from its 12,434
 pins: the five channels' decoded bursts (3,200 bits), the five encoder
 inputs (2,560), the write line (2,048) and the read line on both of its
 outputs, to the host return buffer and to the maintenance data buffer
 (2,048 each). Its cells fill 24% of the core, so placement spreads them at a
 density of 0.35, as for sf_ecc_encoders. It was run alone on the machine.
 Synthesis, placement, clock tree synthesis (760 hold buffers) and global
-routing took 19.5 minutes, and global routing ended with no overflow
-(760 mm of wire on 61,551 nets). Detailed routing with six threads grew to
+routing took 19.5 minutes on eight cores, and global routing ended with no
+overflow (760 mm of wire on 61,551 nets). Detailed routing with six threads grew to
 9.5 GB at 10% of its first iteration and 20.3 GB at 30%, and the
 out-of-memory killer stopped it at 24.4 GB, 10 minutes in, at 70% of that
 iteration. The second run resumed from the global route with three
