@@ -218,9 +218,10 @@ elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
 `make test-long` and then one layout. Within it the formal tasks took up to
 ten times their CPU time in wall time, because they share the two cores with
 the top-level build at the same priority: replay/row took 173 s of its
-240-second limit. The six-core run was made on this tree after the layout
-scripts last changed and also passed all 351 checks, while the detailed
-routing of one layout and then its gate-level test ran beside it. The
+240-second limit. The six-core run was made on this tree, before a last change to
+the list of data outputs in the layout script's reset check, which no CI
+stage reads, and also passed all 351 checks, while the detailed routing of
+one layout and then its gate-level test ran beside it. The
 eight-core time is from an earlier tree with 321 checks, before the step
 table of 128, the host return queue and the tests added with them, and has
 not been measured again on idle cores.
