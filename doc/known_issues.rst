@@ -196,8 +196,9 @@ Not yet verified or measured
        grid, then macro placement), one in the hold repair at its buffer
        budget (-6.0 ps), and the fourth, with a larger hold-buffer budget,
        was stopped in detailed routing by the out-of-memory killer beside
-       two other layouts and resumed from its global route. sf_raim, whole on a die of 188 um, placed and
-       routed globally with no overflow, alone on the machine, but its
+       two other layouts and resumed from its global route. sf_raim, whole
+       on a die of 188 um, placed and routed globally with no overflow,
+       alone on the machine, but its
        detailed routing with six threads passed 20 GB and was stopped by
        the out-of-memory killer at 24.4 GB, and its second run, from the
        global route with three threads, reached 20.6 GB at 40% of the first

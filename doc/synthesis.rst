@@ -572,8 +572,8 @@ eight-core machine that also ran testbench builds and, for part of the time,
 a whole CI run, so their times vary more with the load than with their size.
 Where layouts together came near the machine's 24 GB, one was paused
 (SIGSTOP) until another had ended. The times of sf_host_rd_out,
-sf_sched_bank and sf_sched_queue include 19, 32 and 16 minutes paused. The clock arrival at the
-leaves was 77 to 354 ps at the slow corner and 39 to 227 ps at the fast one,
+sf_sched_bank and sf_sched_queue include 19, 32 and 16 minutes paused. The
+clock arrival at the leaves was 77 to 354 ps at the slow corner and 39 to 227 ps at the fast one,
 the widest on the large dies of sf_ecc_encoders and sf_align. Each of these
 routed netlists passes the reset check with every control output known, and
 test_smoke passed with each in place of its RTL, the block at the piece's
@@ -644,7 +644,8 @@ known on every cycle, so the reset check takes it as data. Detailed routing
 peaked at 12.5 GB.
 
 The scheduler pieces ran with ``NUM_CORES=2``, except the two queue sides
-and sf_sched_pick, which ran with 3. Of them, sf_sched_mode,
+and sf_sched_pick, which ran with 3, and the resumed detailed routing of
+sf_sched_maint, with 6 (below). Of them, sf_sched_mode,
 sf_sched_ctrl and sf_sched_bank routed clean on their first runs and met
 setup and hold at both corners. sf_sched_bank's worst setup path runs from
 ``row_pick_i`` into ``bank_row_d_o`` (+127.6 ps), the open rows with this
@@ -863,20 +864,19 @@ did.
 sf_raim
 -------
 
-sf_raim ran whole, on a die of 188 um square sized from its 12,434
-pins: the five channels' decoded bursts (3,200 bits), the five encoder
+sf_raim ran whole, on a die of 188 um square sized from its 12,434 pins: the five channels' decoded bursts (3,200 bits), the five encoder
 inputs (2,560), the write line (2,048) and the read line on both of its
 outputs, to the host return buffer and to the maintenance data buffer
 (2,048 each). Its cells fill 24% of the core, so placement spreads them at a
 density of 0.35, as for sf_ecc_encoders. It was run alone on the machine.
 Synthesis, placement, clock tree synthesis (760 hold buffers) and global
 routing took 19.5 minutes on eight cores, and global routing ended with no
-overflow (760 mm of wire on 61,551 nets). Detailed routing with six threads grew to
-9.5 GB at 10% of its first iteration and 20.3 GB at 30%, and the
+overflow (760 mm of wire on 61,551 nets). Detailed routing with six threads
+grew to 9.5 GB at 10% of its first iteration and 20.3 GB at 30%, and the
 out-of-memory killer stopped it at 24.4 GB, 10 minutes in, at 70% of that
 iteration. The second run resumed from the global route with three
-threads, again alone on the machine. Its memory followed the
-first run's within 0.5 GB (9.0 GB at 10%, 19.9 GB at 30%), so the number
+threads, again alone on the machine. Its memory followed the first run's
+within 0.5 GB (9.0 GB at 10%, 19.9 GB at 30%), so the number
 of threads does not set it, and it was stopped at 40% of its first
 iteration with a peak of 20.6 GB, past the 20 GB for which sf_raim runs
 whole. Both runs used their memory in the first 30% of the first iteration,
