@@ -126,14 +126,6 @@ Not yet verified or measured
      - The last ``.ci/run``, on two cores, built every bench and the
        top-level suite with coverage on and measured 98.8% of lines and
        97.7% of branches over the whole RTL, and 115 of 115 cover points.
-   * - Formal time limits on two cores
-     - Each SymbiYosys task has a wall-clock limit of 240 s. On two cores
-       the tasks share the cores with the top-level build at the same
-       priority and took up to ten times their CPU time: replay/row needed
-       about 17 s of CPU and took 173 s. Since abc pdr runs without the
-       anytime schedule each proof's work is the same on every run, but a
-       more crowded two-core machine could still take a task past its limit,
-       which fails CI.
    * - Setup timing with wires
      - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
        placement, where wires have no length and the schedulers enter the

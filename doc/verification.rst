@@ -568,14 +568,19 @@ Running the proofs
 
 ``make formal`` runs every task of every harness one after another, then
 builds and runs the simulation bench beside each harness. It prints one line
-per task with the result, engine, bound and time::
+per task with the result, engine, bound, wall time and CPU time::
 
-    PASS ecc/single       smtbmc bitwuzla, bounded depth 5           24 s
-    PASS maint/prove      abc pdr, unbounded                         61 s
+    PASS ecc/single       smtbmc bitwuzla, bounded depth 5            8 s,    9 s CPU
+    PASS maint/prove      abc pdr -l, unbounded                      11 s,   11 s CPU
 
-and fails when any task ends in anything but PASS, a timeout included
-(``SF_FORMAL_TIMEOUT``, 240 s per task by default), or when a tool is
-missing. In the eight-core ``.ci/run`` the whole target took 135 s beside
+and fails when any task ends in anything but PASS, or when a tool is
+missing. Each task is limited by its CPU time, 240 s by default
+(``SF_FORMAL_CPU_LIMIT``): every process of the task is stopped at that
+limit, and a task whose processes took more than it in all fails too.
+Without the anytime schedule a proof takes the same steps on every run, so
+its CPU time does not depend on how busy the machine is, where its wall time
+does. A wall-clock limit of 30 minutes per task (``SF_FORMAL_TIMEOUT``) is
+kept only against a hang. In the eight-core ``.ci/run`` the whole target took 135 s beside
 the other stages, its tasks running one after another. The decoder checks
 and their Verilator bench take most of that, and the maintenance and replay
 proofs take under a minute each.

@@ -5,7 +5,10 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 out="$(mkdir -p "${1:-$root/build/formal}" && cd "${1:-$root/build/formal}" && pwd)"
 export SF_ROOT="$root"
 export TMPDIR=/tmp
-limit="${SF_FORMAL_TIMEOUT:-240}"
+# Each task is limited by its CPU time, which abc pdr spends the same way on every run, so a
+# crowded machine can't fail a proof. The wall-clock limit only catches a hang.
+cpu_limit="${SF_FORMAL_CPU_LIMIT:-240}"
+wall_limit="${SF_FORMAL_TIMEOUT:-1800}"
 status=0
 begin=$(date +%s)
 
@@ -15,6 +18,10 @@ for tool in sby yosys yosys-abc bitwuzla verilator; do
     status=1
   fi
 done
+if [ ! -x /usr/bin/time ]; then
+  echo "FAIL GNU time (/usr/bin/time) is not installed"
+  status=1
+fi
 [ $status -eq 0 ] || exit 1
 
 # Engine and depth of one task, as its configuration gives them
@@ -42,15 +49,26 @@ for sby in "$root"/formal/*/*.sby; do
   for task in $(cd "$dir" && sby --dumptasks "$name.sby"); do
     how="$(cd "$dir" && describe "$name.sby" "$task")"
     start=$(date +%s)
-    (cd "$dir" && timeout "$limit" sby -f "$name.sby" "$task" > "$task.log" 2>&1)
+    rm -f "$dir/$task.cpu"
+    # ulimit -t stops any one process past the limit, and the sum over the task's processes is
+    # checked against it afterwards
+    (cd "$dir" && ulimit -t "$cpu_limit" &&
+      /usr/bin/time -f "%U %S" -o "$task.cpu" timeout "$wall_limit" \
+        sby -f "$name.sby" "$task" > "$task.log" 2>&1)
     done_line='DONE (\(PASS\|FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)'
     result="$(grep -o "$done_line" "$dir/$task.log" | tail -n 1 | cut -c 7-)"
     seconds=$(($(date +%s) - start))
+    cpu="$(tail -n 1 "$dir/$task.cpu" 2> /dev/null | awk 'NF == 2 { printf "%d", $1 + $2 + 0.5 }')"
+    if [ -z "$cpu" ]; then
+      result="no CPU time recorded"
+    elif [ "$result" = "PASS" ] && [ "$cpu" -gt "$cpu_limit" ]; then
+      result="CPU time past ${cpu_limit} s"
+    fi
     if [ "$result" = "PASS" ]; then
-      printf 'PASS %-16s %-40s %4d s\n' "$name/$task" "$how" "$seconds"
+      printf 'PASS %-16s %-40s %4d s, %4d s CPU\n' "$name/$task" "$how" "$seconds" "$cpu"
     else
-      printf 'FAIL %-16s %-40s %4d s  %s, see %s\n' "$name/$task" "$how" "$seconds" \
-        "${result:-no result}" "$dir/$task.log"
+      printf 'FAIL %-16s %-40s %4d s, %4s s CPU  %s, see %s\n' "$name/$task" "$how" "$seconds" \
+        "${cpu:--}" "${result:-no result}" "$dir/$task.log"
       status=1
     fi
   done

@@ -217,8 +217,8 @@ elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
 43 planted-fault rows. Its two cores were its own, while the other six ran
 `make test-long` and then one layout. Within it the formal tasks took up to
 ten times their CPU time in wall time, because they share the two cores with
-the top-level build at the same priority: replay/row took 173 s of its
-240-second limit. The six-core run was made on this tree, before a last change to
+the top-level build at the same priority (replay/row took 173 s), so each
+formal task is now limited by 240 s of CPU time rather than of wall time. The six-core run was made on this tree, before a last change to
 the list of data outputs in the layout script's reset check, which no CI
 stage reads, and also passed all 351 checks, while the detailed routing of
 one layout and then its gate-level test ran beside it. The
