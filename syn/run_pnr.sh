@@ -13,7 +13,9 @@ out="$(cd "$out" && pwd)"
 # Layout pieces and their sizes, the one place that sets them. A unit without parameters runs at
 # full size, and the larger units run at reduced depths. Where the size is in the data path and
 # not in a depth, the unit is laid out by its own submodules, and a piece may name its top module
-# when that differs from the piece.
+# when that differs from the piece. sf_raim whole has no entry: on the die that its 12,434 pins
+# need, detailed routing passed 20 GB, so it is laid out as one slice of two codewords of its
+# data path, and its control outside the slices is timed in make synth only.
 declare -A sizes=(
   [sf_csr]=""
   [sf_rebuild]=""
@@ -22,7 +24,7 @@ declare -A sizes=(
   [sf_ecc_encoders]="NumDecoders 0"
   [sf_issue]="ReplayEntries 16"
   [sf_align]="RecordDepth 16"
-  [sf_raim]=""
+  [sf_raim_slice]="FirstCodeword 0 Codewords 2"
   [sf_host_rd_table]="Depth 8"
   [sf_host_rd_out]=""
   [sf_host_wr_port]="Depth 8"
@@ -94,9 +96,9 @@ declare -A floorplans=(
   # density 0.60 the cells gathered in the middle of the larger die under the wires of every
   # pin, and global placement diverged after inflating them by 217% for routability.
   [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
-  # 12,434 pins, nearly all of them five channels' bursts and three whole lines, so its die is
-  # sized from them as sf_ecc_encoders' is, and its cells spread the same way
-  [sf_raim]="$(pin_die 188);PLACE_DENSITY=0.35"
+  # 2,498 pins, far fewer than the track ends of its die at 45%, but pins on adjacent tracks left
+  # spacing violations at the die edge on sf_refresh and sf_ecc_encoders, so they go two apart
+  [sf_raim_slice]="$two_tracks"
   # Its one combinational path from wb_addr_i through the row lookup of its bank to wr_alloc_o
   # missed setup at the slow corner by 26.9 ps after routing, where the repair on placement
   # parasitics had seen it met, so the repair keeps a margin of 50 ps for setup
@@ -112,7 +114,7 @@ declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
   [sf_sched_queue_wr]="sf_sched_queue"
 )
-all_units="sf_csr sf_ecc_dec sf_ecc_encoders sf_refresh sf_rebuild sf_issue sf_align sf_raim \
+all_units="sf_csr sf_ecc_dec sf_ecc_encoders sf_refresh sf_rebuild sf_issue sf_align sf_raim_slice \
 sf_host_rd_table sf_host_rd_out sf_host_wr_port sf_host_rd_group sf_host_wr_group sf_ras_bucket sf_ras_dev \
 sf_ras_mark sf_ras_log sf_ras_scrub sf_sched_queue sf_sched_queue_wr sf_sched_bank sf_sched_pick sf_sched_enq \
 sf_sched_maint sf_sched_mode sf_sched_ctrl"
@@ -267,7 +269,7 @@ declare -A data_outputs=(
   [sf_ecc_dec]="data_o"
   [sf_issue]="rd_retire_o wr_retire_o col_requeue_o player_retire_pos_o phy_wrdata_o"
   [sf_ecc_encoders]="enc_out_data_o"
-  [sf_raim]="enc_in_data_o rrb_wr_data_o mdb_wr_data_o"
+  [sf_raim_slice]="enc_data_o line_o"
   [sf_host_wr_group]="wdb_rd_data_o"
   [sf_host_rd_group]="rrb_rd_data_o"
   [sf_host_rd_out]="free_entry_o"

@@ -6,4 +6,5 @@ ${SF_ROOT}/rtl/datapath/sf_ecc.sv
 ${SF_ROOT}/rtl/datapath/sf_raim_sum.sv
 ${SF_ROOT}/rtl/datapath/sf_raim_check.sv
 ${SF_ROOT}/rtl/datapath/sf_raim_event.sv
+${SF_ROOT}/rtl/datapath/sf_raim_slice.sv
 ${SF_ROOT}/rtl/datapath/sf_raim.sv

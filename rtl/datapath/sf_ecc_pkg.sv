@@ -18,6 +18,19 @@ package sf_ecc_pkg;
   typedef cw_data_t [NumCodewords-1:0] burst_data_t;
   typedef logic [ChanDataWidth-1:0] chan_data_t;
 
+  // Decoder summary of each channel of one stripe
+  typedef struct packed {
+    read_src_e                              source;
+    dram_addr_t                             addr;
+    logic [NumChannels-1:0]                 killed;
+    logic [NumChannels-1:0]                 missing;
+    logic [NumChannels-1:0]                 suspect;
+    logic [NumChannels-1:0]                 has_corr;
+    logic [NumChannels-1:0]                 both_marks;
+    logic [NumChannels-1:0][NumDevices-1:0] marked;
+    logic [NumChannels-1:0][NumDevices-1:0] corr_devs;
+  } raim_status_t;
+
   // Parity sum of one stripe and the decoder summary of each channel
   typedef struct packed {
     read_src_e                               source;

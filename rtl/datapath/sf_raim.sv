@@ -3,7 +3,9 @@
 // side takes the decoded stripe through three stages: the parity sum, then suspects and the
 // cross-check that pick the channel to rebuild (or UE), then the rebuilt slice is selected into
 // the line, which goes to the read return buffer or the maintenance data buffer with one decode
-// event for the RAS unit. Every stripe takes the same three cycles, whatever it needs.
+// event for the RAS unit. Every stripe takes the same three cycles, whatever it needs. The data
+// path of every stage is bitwise per codeword and sits in sf_raim_slice, two codewords a slice,
+// so this module holds the decoder summary, the cross-check, the event and the valids.
 `include "sf_assert.svh"
 
 module sf_raim
@@ -44,22 +46,17 @@ module sf_raim
     output dec_event_t event_o
 );
 
+  localparam int unsigned SliceCodewords = 2;
+  localparam int unsigned NumSlices = NumCodewords / SliceCodewords;
+  localparam int unsigned SliceDataWidth = SliceCodewords * CwDataWidth;
+  localparam int unsigned SliceBurstWidth = SliceCodewords * BurstWidth / NumCodewords;
+
   // ---------------------------------------------------------------------------
   // Write side: parity data
   // ---------------------------------------------------------------------------
 
-  logic     [NumChannels-1:0][ChanDataWidth-1:0] enc_data_d;
-  logic                                          enc_valid_q;
-  logic     [NumChannels-1:0][ChanDataWidth-1:0] enc_data_q;
-  wr_meta_t                                      enc_meta_q;
-
-  always_comb begin
-    enc_data_d[ParityChannel] = '0;
-    for (int unsigned k = 0; k < NumDataChannels; k++) begin
-      enc_data_d[k] = wr_line_i[k*ChanDataWidth+:ChanDataWidth];
-      enc_data_d[ParityChannel] ^= wr_line_i[k*ChanDataWidth+:ChanDataWidth];
-    end
-  end
+  logic     enc_valid_q;
+  wr_meta_t enc_meta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,58 +68,56 @@ module sf_raim
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (wr_line_valid_i) begin
-      enc_data_q <= enc_data_d;
-    end
-  end
-
   assign enc_in_valid_o = enc_valid_q;
-  assign enc_in_data_o  = enc_data_q;
   assign enc_in_meta_o  = enc_meta_q;
 
   // ---------------------------------------------------------------------------
   // Stage 1: parity sum
   // ---------------------------------------------------------------------------
 
-  logic      [NumDataChannels-1:0][ChanDataWidth-1:0] line_d;
-  logic      [  ChanDataWidth-1:0]                    sum_d;
-  raim_sum_t                                          summary_d;
+  raim_status_t status_d;
 
   sf_raim_sum u_sum (
       .meta_i   (dec_meta_i),
-      .data_i   (dec_data_i),
       .status_i (dec_status_i),
-      .line_o   (line_d),
-      .sum_o    (sum_d),
-      .summary_o(summary_d)
+      .summary_o(status_d)
   );
 
-  logic                                               sum_valid_q;
-  rd_tag_t                                            sum_tag_q;
-  raim_sum_t                                          summary_q;
-  logic      [NumDataChannels-1:0][ChanDataWidth-1:0] sum_line_q;
-  logic      [  ChanDataWidth-1:0]                    sum_data_q;
+  logic                                            sum_valid_q;
+  rd_tag_t                                         sum_tag_q;
+  raim_status_t                                    status_q;
+  logic         [NumCodewords-1:0][NumDevices-1:0] sum_sym_diff;
+  logic         [NumCodewords-1:0]                 sum_wide;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
       sum_tag_q   <= '0;
-      summary_q   <= '0;
+      status_q    <= '0;
     end else begin
       sum_valid_q <= dec_valid_i;
       if (dec_valid_i) begin
         sum_tag_q <= dec_meta_i.tag;
-        summary_q <= summary_d;
+        status_q  <= status_d;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (dec_valid_i) begin
-      sum_line_q <= line_d;
-      sum_data_q <= sum_d;
-    end
+  // Stripe summary with each codeword's parity difference from its slice
+  raim_sum_t summary;
+
+  always_comb begin
+    summary.source     = status_q.source;
+    summary.addr       = status_q.addr;
+    summary.killed     = status_q.killed;
+    summary.missing    = status_q.missing;
+    summary.suspect    = status_q.suspect;
+    summary.has_corr   = status_q.has_corr;
+    summary.both_marks = status_q.both_marks;
+    summary.marked     = status_q.marked;
+    summary.corr_devs  = status_q.corr_devs;
+    summary.sym_diff   = sum_sym_diff;
+    summary.wide       = sum_wide;
   end
 
   // ---------------------------------------------------------------------------
@@ -134,19 +129,17 @@ module sf_raim
   raim_flags_t                   flags_d;
 
   sf_raim_check u_check (
-      .summary_i(summary_q),
+      .summary_i(summary),
       .rebuild_o(rebuild_d),
       .ue_o     (ue_d),
       .flags_o  (flags_d)
   );
 
-  logic                                                 check_valid_q;
-  rd_tag_t                                              check_tag_q;
-  logic        [NumDataChannels-1:0][ChanDataWidth-1:0] check_line_q;
-  logic        [  ChanDataWidth-1:0]                    check_sum_q;
-  logic        [NumDataChannels-1:0]                    check_rebuild_q;
-  logic                                                 check_ue_q;
-  raim_flags_t                                          check_flags_q;
+  logic                              check_valid_q;
+  rd_tag_t                           check_tag_q;
+  logic        [NumDataChannels-1:0] check_rebuild_q;
+  logic                              check_ue_q;
+  raim_flags_t                       check_flags_q;
 
   // The parity channel's slice is never part of the line, so its rebuild bit is dropped here
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,13 +160,6 @@ module sf_raim
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (sum_valid_q) begin
-      check_line_q <= sum_line_q;
-      check_sum_q  <= sum_data_q;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Stage 3: rebuild and select
   // ---------------------------------------------------------------------------
@@ -185,23 +171,14 @@ module sf_raim
       .event_o(event_d)
   );
 
-  logic [LineWidth-1:0] line_out_d;
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumDataChannels; k++) begin
-      line_out_d[k*ChanDataWidth+:ChanDataWidth] =
-          check_line_q[k] ^ (check_rebuild_q[k] ? check_sum_q : '0);
-    end
-  end
-
   logic                       rrb_valid_q;
   logic                       mdb_valid_q;
   logic                       event_valid_q;
   rd_tag_t                    out_tag_q;
   logic                       out_ue_q;
   logic                       out_mismatch_q;
-  logic       [LineWidth-1:0] out_line_q;
   dec_event_t                 out_event_q;
+  logic       [LineWidth-1:0] out_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,20 +202,57 @@ module sf_raim
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (check_valid_q) begin
-      out_line_q <= line_out_d;
+  // ---------------------------------------------------------------------------
+  // Data path by codeword slices
+  // ---------------------------------------------------------------------------
+
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
+    localparam int unsigned DataBase = s * SliceDataWidth;
+    localparam int unsigned BurstBase = s * SliceBurstWidth;
+
+    logic [NumDataChannels-1:0][SliceDataWidth-1:0] wr_data;
+    logic [NumChannels-1:0][SliceDataWidth-1:0] enc_data;
+    logic [NumChannels-1:0][SliceBurstWidth-1:0] dec_data;
+    logic [NumDataChannels-1:0][SliceDataWidth-1:0] line;
+
+    for (genvar k = 0; k < NumDataChannels; k++) begin : gen_data_chan
+      assign wr_data[k] = wr_line_i[k*ChanDataWidth+DataBase+:SliceDataWidth];
+      assign out_line[k*ChanDataWidth+DataBase+:SliceDataWidth] = line[k];
     end
+
+    for (genvar c = 0; c < NumChannels; c++) begin : gen_chan
+      assign dec_data[c] = dec_data_i[c][BurstBase+:SliceBurstWidth];
+      assign enc_in_data_o[c][DataBase+:SliceDataWidth] = enc_data[c];
+    end
+
+    sf_raim_slice #(
+        .FirstCodeword(s * SliceCodewords),
+        .Codewords    (SliceCodewords)
+    ) u_slice (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .wr_line_valid_i(wr_line_valid_i),
+        .wr_data_i      (wr_data),
+        .enc_data_o     (enc_data),
+        .dec_valid_i    (dec_valid_i),
+        .dec_data_i     (dec_data),
+        .sym_diff_o     (sum_sym_diff[s*SliceCodewords+:SliceCodewords]),
+        .wide_o         (sum_wide[s*SliceCodewords+:SliceCodewords]),
+        .sum_valid_i    (sum_valid_q),
+        .check_valid_i  (check_valid_q),
+        .rebuild_i      (check_rebuild_q),
+        .line_o         (line)
+    );
   end
 
   assign rrb_wr_valid_o       = rrb_valid_q;
   assign rrb_wr_meta_o.tag    = out_tag_q;
   assign rrb_wr_meta_o.slverr = out_ue_q;
-  assign rrb_wr_data_o        = out_line_q;
+  assign rrb_wr_data_o        = out_line;
 
   assign mdb_wr_valid_o       = mdb_valid_q;
   assign mdb_wr_slot_o        = out_tag_q.slot[MdbIdxWidth-1:0];
-  assign mdb_wr_data_o        = out_line_q;
+  assign mdb_wr_data_o        = out_line;
   assign mdb_wr_ue_o          = out_ue_q;
   assign mdb_wr_mismatch_o    = out_mismatch_q;
 
