@@ -126,6 +126,26 @@ unchanged. Beside every maintenance line ``mdb_wr_mismatch_o`` says whether
 its parity check failed, which is the event's ``mismatch`` or any suspect
 channel.
 
+Codeword slices
+===============
+
+Parity, the sum and the rebuild work bit by bit within a codeword, so
+sf_raim keeps their data in four instances of sf_raim_slice with two
+codewords each (``FirstCodeword`` 0, 2, 4 and 6, ``Codewords`` 2). Slice s
+takes bits [160s +: 160] of each channel's burst and bytes [16s +: 16] of
+each data channel's 64 bytes of the line. It holds the parity data of the
+write side, the nonzero symbols and three-symbol flags of stage 1
+(``sym_diff`` and ``wide``), the line and sum registers of stages 1 and 2,
+and the line of stage 3. The pin rotation depends on the absolute codeword
+index, so a slice maps its symbols from its own first codeword.
+
+sf_raim keeps the decoder summary (sf_raim_sum), the cross-check
+(sf_raim_check), the event (sf_raim_event), the tags, the write meta and the
+valids, and drives the stage valids and the rebuild mask of every slice from
+its own registers. Every output of a slice is a register, so a slice can be
+laid out alone against the port budgets (Synthesis and timing, section
+sf_raim).
+
 Decode event
 ============
 
@@ -172,10 +192,11 @@ unit with the sum, the symbol count and the blame decision in one stage missed
 400 MHz by 1195 ps. We now register the sum's nonzero symbols and the
 per-codeword count in stage 1, so stage 2 holds only the ten-bit device
 masks and the blame decision, and the event is assembled in stage 3. The line
-select in stage 3 fans one rebuild bit out to 512 bits per channel. The split
-adds one cycle to every read, in every mode. The decoder stages were reviewed
-against the per-stage budget of the architecture (about two 32-bit adds) and
-left as they are. Neither unit has been timed again since the change.
+select in stage 3 fans each rebuild bit out to 128 bits per channel in every
+slice. The split adds one cycle to every read, in every mode. The decoder
+stages were reviewed against the per-stage budget of the architecture (about
+two 32-bit adds) and left as they are. Neither unit has been timed again
+since the change.
 
 Generated tables
 ================

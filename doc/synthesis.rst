@@ -238,7 +238,7 @@ Pieces
 The small units are laid out whole and at full size. The larger ones are
 laid out with their queue, buffer and replay depths reduced, and where the
 size is in the data path rather than in a depth, a unit is laid out by its
-own submodules. Every piece but one stays near or below 40,000 cells. The depths are
+own submodules. Every piece stays near or below 40,000 cells. The depths are
 parameters of sf_top and of each module that uses them. Their defaults are
 the product's values, so the shipped build is unchanged, and only the
 layout's size table overrides them.
@@ -254,7 +254,8 @@ sf_ecc_dec        sf_ecc_dec     decoder of channel 0, ``Channel`` 0            
 sf_ecc_encoders   sf_ecc         five encoders, ``NumDecoders`` 0 (5)           25,391
 sf_issue          sf_issue       ``ReplayEntries`` 16 (64)                      36,543
 sf_align          sf_align       ``RecordDepth`` 16 (64)                        27,457
-sf_raim           sf_raim        full                                           58,938
+sf_raim_slice     same           codewords 0 and 1 of every burst,              10,144
+                                 ``FirstCodeword`` 0, ``Codewords`` 2 (8)
 sf_host_rd_table  same           read table of one port, ``Depth`` 8 (128)      6,281
 sf_host_rd_out    same           R output stage of one port, full               40,111
 sf_host_wr_port   same           write path of one port, ``Depth`` 8 (64)       23,950
@@ -280,8 +281,7 @@ sf_sched_ctrl     same           rank and power control, full                   
 
 The product's values are in parentheses. The cell counts are those of the
 flow's synthesis step (``PNR_TARGET=synth``), which stops after mapping and
-gives the count in a few minutes, except for sf_raim, which is counted after
-buffering in ``make synth``. They are before placement, so buffers and
+gives the count in a few minutes. They are before placement, so buffers and
 hold cells add to them. sf_align keeps its 50 fakeregfile macros at 16
 records, because a tile is at least 64 words deep, and the same holds for the
 write buffer at 8 lines. The read path of one port (sf_host_rd_port, 48,870
@@ -428,8 +428,9 @@ built at the piece's reduced depths (``smoke_params`` in
 ``syn/run_pnr.sh``). In a copy of the tree the script renames the RTL
 module and puts a wrapper with the RTL's header in its place, which uses the
 netlist only in the instances whose parameters equal the piece's. The
-decoder of channel 0 therefore replaces only that channel's decoder, and the
-encoder piece only group 0's encoders. The script fails when no instance
+decoder of channel 0 therefore replaces only that channel's decoder, the
+encoder piece only group 0's encoders, and the slice of codewords 0 and 1
+the first slice of sf_raim in each group. The script fails when no instance
 takes the netlist or when the netlist's ports differ from the RTL's. The
 testbench ties its observation points inside the RTL to zero in this build
 (``SF_GATE_LEVEL``). Verilator does not accept the platform's cell models,
@@ -565,6 +566,7 @@ sf_sched_queue    40,880 0      4,459 46.4 0     0   173.6  0         48.6  535.
 sf_sched_queue_wr 25,283 0      2,789 46.7 0     0   223.8  0         38.2  559.4  0      19.6  47    9.5
 sf_sched_pick     34,668 0      3,630 52.7 0     0   -625.9 -32,953.7 46.4  134.7  0      19.8  77    9.8
 sf_sched_maint    17,414 32     1,775 34.4 0     0   175.9  0         35.9  517.5  0      15.6  20    11.3
+sf_raim_slice     12,428 0      1,931 51.8 0     0   771.0  0         42.5  1197.0 0      26.8  18    4.2
 ================= ====== ====== ===== ==== ===== === ====== ========= ===== ====== ====== ===== ===== ======
 
 Every piece ran with the current config and SDC, three at a time on an
@@ -864,28 +866,43 @@ did.
 sf_raim
 -------
 
-sf_raim ran whole, on a die of 188 um square sized from its 12,434 pins: the five channels' decoded bursts (3,200 bits), the five encoder
-inputs (2,560), the write line (2,048) and the read line on both of its
-outputs, to the host return buffer and to the maintenance data buffer
-(2,048 each). Its cells fill 24% of the core, so placement spreads them at a
-density of 0.35, as for sf_ecc_encoders. It was run alone on the machine.
-Synthesis, placement, clock tree synthesis (760 hold buffers) and global
-routing took 19.5 minutes on eight cores, and global routing ended with no
-overflow (760 mm of wire on 61,551 nets). Detailed routing with six threads
-grew to 9.5 GB at 10% of its first iteration and 20.3 GB at 30%, and the
-out-of-memory killer stopped it at 24.4 GB, 10 minutes in, at 70% of that
-iteration. The second run resumed from the global route with three
-threads, again alone on the machine. Its memory followed the first run's
-within 0.5 GB (9.0 GB at 10%, 19.9 GB at 30%), so the number
-of threads does not set it, and it was stopped at 40% of its first
-iteration with a peak of 20.6 GB, past the 20 GB for which sf_raim runs
-whole. Both runs used their memory in the first 30% of the first iteration,
-where sf_align, on a die of 189 um, also took most of its 15.7 GB.
+sf_raim is laid out by slices of its data path. Parity, the parity sum and
+the rebuild are bitwise per RS codeword, so sf_raim holds them in four
+instances of sf_raim_slice with two codewords of every burst each (ECC and
+RAIM data path, section Codeword slices). The piece is the slice of
+codewords 0 and 1 (``FirstCodeword`` 0, ``Codewords`` 2). The other three
+differ from it only in which bits they take and in the pin rotation of their
+symbols, which is wiring. The piece has 2,496 pins: 160 bits of each of the
+five decoded bursts, 128 bits of each data channel of the write line, the
+five encoder inputs and the read line at the same widths, the rebuild mask,
+the valids and the 22 nonzero-symbol and three-symbol flags. Every output
+is a register, and the inputs come from registers of sf_raim and sf_ecc and
+from the write line of sf_issue, so the port budgets of the SDC hold for it
+as for a whole unit. Its die, sized by the config's 45% utilization, is 63
+um square, and its pins go two tracks apart (``floorplans`` in
+``syn/run_pnr.sh`` gives why).
 
-sf_raim is therefore to be laid out by a parameter that sets how many
-channels' check and rebuild logic it holds. Its die is sized by its ports,
-not its cells, so such a piece helps only where it narrows them: the bursts,
-encoder inputs and line slices of the channels it does not hold must leave
-its ports, as ``Channel`` selects one decoder of sf_ecc_dec, and test_smoke
-then takes the routed netlist in the instances whose parameters match. This
-has not been built.
+What stays outside every slice is the control of sf_raim: the decoder
+summary (sf_raim_sum) with its stage 1 registers, the cross-check
+(sf_raim_check) with the stage 2 registers, the event (sf_raim_event), the
+stage 3 registers, the write meta, and the tag and valid of every stage.
+These are in no layout piece. Their paths, from the decoder status through
+the cross-check into the event registers and from the rebuild mask into the
+slices, are timed with the rest of sf_raim in ``make synth``, which
+synthesizes the unit whole.
+
+The slice routed clean in one run of 18 minutes on two cores, at a peak of
+4.2 GB, beside other layouts on the shared machine. Clock tree synthesis
+found no hold violation, and detailed routing ended with no violation. The
+worst setup paths at both corners run from ``wr_line_valid_i`` into the
+encoder input registers, with +771.0 ps at the slow corner. test_smoke passed with the routed netlist in
+the first slice of sf_raim in both groups, and the RTL in the other six.
+
+sf_raim was first laid out whole, on a die of 188 um square sized from its
+12,434 pins (the five decoded bursts, the five encoder inputs, the write
+line and the read line to both buffers). It was placed and globally routed
+with no overflow in 19.5 minutes on eight cores, alone on the machine, but
+detailed routing grew past 20 GB in the first 30% of its first iteration,
+with six threads (stopped by the out-of-memory killer at 24.4 GB) and with
+three (stopped at 20.6 GB). The memory did not depend on the number of
+threads.

@@ -96,7 +96,7 @@ declare -A floorplans=(
   # density 0.60 the cells gathered in the middle of the larger die under the wires of every
   # pin, and global placement diverged after inflating them by 217% for routability.
   [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
-  # 2,498 pins, far fewer than the track ends of its die at 45%, but pins on adjacent tracks left
+  # 2,496 pins, far fewer than the track ends of its die at 45%, but pins on adjacent tracks left
   # spacing violations at the die edge on sf_refresh and sf_ecc_encoders, so they go two apart
   [sf_raim_slice]="$two_tracks"
   # Its one combinational path from wb_addr_i through the row lookup of its bank to wr_alloc_o

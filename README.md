@@ -137,13 +137,16 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_queue | read queue, `N` 20 | 40,880 | 4,459 | +173.6 / +535.7 | +48.6 / +24.4 | 179-237 / 108-147 | 99 min with 16 paused for memory, 12.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_queue_wr | write queue, `N` 12 | 25,283 | 2,789 | +223.8 / +559.4 | +38.2 / +19.6 | 129-166 / 74-97 | 47 min, 9.5 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 34,668 | 3,630 | **-625.9** / +134.7 | +46.4 / +19.8 | 132-170 / 76-105 | 77 min, 9.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_raim | full, die 188 um square from its 12,434 pins | 58,938 after buffering in `make synth` | not routed: placed and globally routed with no overflow in 19.5 min, alone on the machine; detailed routing passed 20 GB in both runs, with six threads (stopped by the out-of-memory killer at 24.4 GB) and with three (stopped at 20.6 GB), so it is to be laid out by a parameter for the channels it holds, which has not been built | | | | | | |
+| sf_raim_slice | codewords 0 and 1 of every burst (`FirstCodeword` 0, `Codewords` 2), pins two tracks apart | 12,428 | 1,931 | +771.0 / +1197.0 | +42.5 / +26.8 | 149-170 / 84-99 | 18 min on 2 cores, 4.2 GB | every control output known | passed |
 
 Pieces that carry whole lines are bound by
 their pins, and their dies are sized from them with the pins two tracks
 apart. The scheduler is split by its submodules into eight pieces, with the
 read and write queues apart and the bank state holding one rank of four
-(`Ranks` 1). Its glue logic outside the submodules is in no piece. The reduced
+(`Ranks` 1). Its glue logic outside the submodules is in no piece. sf_raim
+is laid out as the first of its four slices of two codewords, and its
+control outside the slices (decoder summary, cross-check, event and valids)
+is in no piece and is timed in `make synth`. The reduced
 sf_top is no longer synthesized for a gate-level test. Its Verilator build
 had passed 14.7 GB and its Icarus build was killed at 13.0 GB on a 24 GB
 machine, so test_smoke runs with one routed piece in place of its RTL and
