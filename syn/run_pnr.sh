@@ -92,8 +92,11 @@ declare -A floorplans=(
   [sf_refresh]="$two_tracks"
   # 13,362 pins: at 45% they took nearly every track, and global routing ran for hours. At
   # density 0.60 the cells gathered in the middle of the larger die under the wires of every
-  # pin, and global placement diverged after inflating them by 217% for routability.
-  [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
+  # pin, and global placement diverged after inflating them by 217% for routability. At 0.35
+  # global routing overflowed on 990 edges near the lower left corner, where the macro placer
+  # had put the replay buffer's tile, against the pins of two edges, so the tile now stands at
+  # the centre.
+  [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35;MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
   # 12,434 pins, nearly all of them five channels' bursts and three whole lines, so its die is
   # sized from them as sf_ecc_encoders' is, and its cells spread the same way
   [sf_raim]="$(pin_die 188);PLACE_DENSITY=0.35"
