@@ -95,8 +95,10 @@ declare -A floorplans=(
   # pin, and global placement diverged after inflating them by 217% for routability. At 0.35
   # global routing overflowed on 990 edges near the lower left corner, where the macro placer
   # had put the replay buffer's tile, against the pins of two edges, so the tile now stands at
-  # the centre.
-  [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35;MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
+  # the centre. There routability-driven global placement diverged at 0.35 and at 0.30 after
+  # inflating the cells by 95% and 72%, so it is off, and global routing then ended with no
+  # overflow.
+  [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35;GPL_ROUTABILITY_DRIVEN=0;MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
   # 12,434 pins, nearly all of them five channels' bursts and three whole lines, so its die is
   # sized from them as sf_ecc_encoders' is, and its cells spread the same way
   [sf_raim]="$(pin_die 188);PLACE_DENSITY=0.35"
