@@ -856,10 +856,24 @@ wires of every pin, and global placement diverged after inflating them by
 synthesis mended 186 endpoints with 172 buffers, and global routing ended
 after its 30 extra iterations with 990 overflowing edges (544 of them on M6),
 most near the lower left corner of the die where the pins of both edges
-meet. The run took 39 minutes from global placement. Keeping the pins away
-from the corners is the next thing to try, and the detailed routing of a die
-this size is expected to need most of a 24 GB machine, as sf_ecc_encoders
-did.
+meet. The run took 39 minutes from global placement.
+
+The macro placer had put the one fakeregfile tile of the replay buffer in
+that corner, with its lower left edge at (3.1 um, 3.1 um), so the wires from
+the pins of both edges near it had to pass the tile and its halo. The tile
+now stands at the centre of the core through the macro array script, as in
+the buffer pieces. With the tile there, routability-driven global placement
+diverged twice (GPL-0305), at density 0.35 after inflating the cells by 95%
+and at 0.30 after 72%, so that mode is off for this piece. The run with both
+changes, from synthesis to global routing and stopped there because its
+detailed routing would not fit beside the other layouts of the machine,
+placed the cells at 0.35 (18% of the core), mended hold on 241 endpoints with
+244 buffers after the clock tree, and ended global routing with no overflow
+after 6 extra iterations, with +42.1 ps of setup slack at the slow corner on
+global-route parasitics. It took 37 minutes from global placement on two
+cores, with a peak of 2.1 GB. Its detailed routing, sign-off, reset check and
+test_smoke are still to be run, alone on the machine, because a die this
+size is expected to need most of 24 GB there, as sf_ecc_encoders did.
 
 sf_raim
 -------
