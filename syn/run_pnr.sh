@@ -94,8 +94,13 @@ declare -A floorplans=(
   [sf_refresh]="$two_tracks"
   # 13,362 pins: at 45% they took nearly every track, and global routing ran for hours. At
   # density 0.60 the cells gathered in the middle of the larger die under the wires of every
-  # pin, and global placement diverged after inflating them by 217% for routability.
-  [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35"
+  # pin, and global placement diverged after inflating them by 217% for routability. At 0.35
+  # global routing overflowed on 990 edges near the lower left corner, where the macro placer
+  # had put the replay buffer's tile, against the pins of two edges, so the tile now stands at
+  # the centre. There routability-driven global placement diverged at 0.35 and at 0.30 after
+  # inflating the cells by 95% and 72%, so it is off, and global routing then ended with no
+  # overflow.
+  [sf_issue]="$(pin_die 202);PLACE_DENSITY=0.35;GPL_ROUTABILITY_DRIVEN=0;MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl"
   # 2,496 pins, far fewer than the track ends of its die at 45%, but pins on adjacent tracks left
   # spacing violations at the die edge on sf_refresh and sf_ecc_encoders, so they go two apart
   [sf_raim_slice]="$two_tracks"
