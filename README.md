@@ -133,7 +133,7 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins | 12,413 after synthesis | not routed: placed, then the hold repair of clock tree synthesis stopped at its buffer limit on the macros' write data, at -16.1 ps after 5,581 buffers, and at -18.9 ps after 6,959 with cell sites between the macros and the clock pin at mid-edge | | | | | | |
-| sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins | 36,822 after synthesis | not routed: global routing ended with 990 overflowing edges near one corner, 39 min from global placement | | | | | | |
+| sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins, replay tile at the centre, no routability mode in global placement | 36,822 after synthesis | not yet routed: run to global routing only, which ended with no overflow and +42.1 ps of setup slack at the slow corner on its parasitics, 37 min from global placement on 2 cores, 2.1 GB; with the tile in a corner it had ended with 990 overflowing edges there | | | | | | |
 | sf_sched_queue | read queue, `N` 20 | 40,880 | 4,459 | +173.6 / +535.7 | +48.6 / +24.4 | 179-237 / 108-147 | 99 min with 16 paused for memory, 12.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_queue_wr | write queue, `N` 12 | 25,283 | 2,789 | +223.8 / +559.4 | +38.2 / +19.6 | 129-166 / 74-97 | 47 min, 9.5 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 34,668 | 3,630 | **-625.9** / +134.7 | +46.4 / +19.8 | 132-170 / 76-105 | 77 min, 9.8 GB | every control output known | passed, block at the scheduler's layout depths |
@@ -213,18 +213,20 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 |---|---|---|---|
 | eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) on an earlier tree | 74 minutes |
 | two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 62.1 minutes (3725 s) | 124 minutes |
-| six cores of eight beside one layout: `HOME=$(mktemp -d) JOBS=6 .ci/run` | at most 30 minutes on eight idle cores | 15.3 minutes (916 s) | 88 minutes |
+| four cores of eight beside two layouts: `HOME=$(mktemp -d) JOBS=4 .ci/run` | at most 30 minutes on eight idle cores | 22.2 minutes (1330 s) | 110 minutes |
 
-The two-core run was made on this tree and passed all 351 checks: lint,
+The two-core run was made on an earlier tree, before the codeword slices of
+sf_raim and the CPU-time limit of the formal tasks, and passed all 351 checks: lint,
 elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
 43 planted-fault rows. Its two cores were its own, while the other six ran
 `make test-long` and then one layout. Within it the formal tasks took up to
 ten times their CPU time in wall time, because they share the two cores with
 the top-level build at the same priority (replay/row took 173 s), so each
-formal task is now limited by 240 s of CPU time rather than of wall time. The six-core run was made on this tree, before a last change to
-the list of data outputs in the layout script's reset check, which no CI
-stage reads, and also passed all 351 checks, while the detailed routing of
-one layout and then its gate-level test ran beside it. The
+formal task is now limited by 240 s of CPU time rather than of wall time.
+The four-core run was made on this tree, with the codeword slices of
+sf_raim, before the layout script's and the documents' last changes, which
+no CI stage reads, and passed all 351 checks with 98.6% of lines, 97.7% of
+branches and 115 of 115 cover points, while two layouts ran beside it. The
 eight-core time is from an earlier tree with 321 checks, before the step
 table of 128, the host return queue and the tests added with them, and has
 not been measured again on idle cores.
