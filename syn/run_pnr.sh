@@ -82,8 +82,12 @@ declare -A floorplans=(
   # stopped at its buffer limit. The macros now keep channels (of 4 um, to fit the die at 45%)
   # and stand in one array as above.
   [sf_align]="${narrow_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
-  # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed
-  [sf_host_wr_group]="$(pin_die 158);${narrow_channels}"
+  # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed.
+  # On the pin die the hold repair after the clock tree stopped at its buffer limit, with
+  # -18.9 ps left even with the channels and the clock pin at mid-edge, so the macros stand in
+  # the array as above and the repair takes the larger budget. With 4 um channels the 32 tiles
+  # make 8 columns and 4 rows of 122.9 by 136.0 um in the core of 156.9 um.
+  [sf_host_wr_group]="$(pin_die 158);${narrow_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
   # 12,805 pins: at 45% two input pins on adjacent M4 tracks left a short and three end-of-line
   # violations at the die edge
   [sf_ecc_encoders]="$(pin_die 194);PLACE_DENSITY=0.35"
