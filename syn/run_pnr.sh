@@ -61,9 +61,9 @@ pin_die() {
 # 140 ps after the flops', because the blockage of a 2 um halo left no cell site between the
 # macros, so the leaf buffers of the macro tree were moved tens of micrometres away during
 # legalization, and the clock pin at a corner put 150 um of bare wire before the macro tree.
-# These pieces keep cell sites between their macros, with a halo of 6 um (4 um on the die of
-# sf_host_wr_group, which its macros nearly fill) and a blockage of 1 um, and take the clock at
-# the middle of the bottom edge.
+# These pieces keep cell sites between their macros, with a halo of 6 um (less on the dies of
+# sf_align and sf_host_wr_group, which their macros nearly fill) and a blockage of 1 um, and take
+# the clock at the middle of the bottom edge.
 macro_channels="MACRO_PLACE_HALO=6 6;MACRO_BLOCKAGE_HALO=1;IO_CONSTRAINTS=$root/syn/clock_pin.tcl"
 # The same with a halo of 4 um, for a die that its macros nearly fill
 narrow_channels="${macro_channels/6 6/4 4}"
@@ -85,9 +85,12 @@ declare -A floorplans=(
   # 10,434 pins: at 45% the die had fewer track ends than pins, and global routing overflowed.
   # On the pin die the hold repair after the clock tree stopped at its buffer limit, with
   # -18.9 ps left even with the channels and the clock pin at mid-edge, so the macros stand in
-  # the array as above and the repair takes the larger budget. With 4 um channels the 32 tiles
-  # make 8 columns and 4 rows of 122.9 by 136.0 um in the core of 156.9 um.
-  [sf_host_wr_group]="$(pin_die 158);${narrow_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
+  # the array as above and the repair takes the larger budget. The halo is 5 um, because the
+  # power grid keeps 2 um from every macro. With a halo of 4 um its core grid between two
+  # macros was 4 um wide, less than its strap pitch of 5.4 um, and one channel's ground strap
+  # fell on the edge, lost its vias and left the channel's cells without ground (PSM-0069).
+  # The 32 tiles make 8 columns and 4 rows of 136.9 by 142.0 um in the core of 155.8 um.
+  [sf_host_wr_group]="$(pin_die 158);${macro_channels/6 6/5 5};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
   # 12,805 pins: at 45% two input pins on adjacent M4 tracks left a short and three end-of-line
   # violations at the die edge
   [sf_ecc_encoders]="$(pin_die 194);PLACE_DENSITY=0.35"
