@@ -37,6 +37,9 @@ declare -A sizes=(
   [sf_sched_queue_wr]="N 12 IsWrite 1 MaintN 4 IdxWidth 7 CountWidth 7"
   [sf_sched_bank]="Ranks 1"
   [sf_sched_pick]="RdEntries 20 WrEntries 12"
+  # Stage 2 at the product's 160 read and 96 write candidates. It is placed and timed on
+  # placement parasitics only, to measure the pick at full size, and never routed.
+  [sf_sched_pick_full]=""
   [sf_sched_enq]="ReadDepth 16 WriteDepth 8"
   [sf_sched_maint]="Depth 8 RdDepth 4 WrDepth 4"
   [sf_sched_mode]="WriteDepth 8 MaintWriteDepth 4 StepDepth 8"
@@ -111,6 +114,7 @@ declare -A floorplans=(
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
   [sf_sched_queue_wr]="sf_sched_queue"
+  [sf_sched_pick_full]="sf_sched_pick"
 )
 all_units="sf_csr sf_ecc_dec sf_ecc_encoders sf_refresh sf_rebuild sf_issue sf_align sf_raim \
 sf_host_rd_table sf_host_rd_out sf_host_wr_port sf_host_rd_group sf_host_wr_group sf_ras_bucket sf_ras_dev \
