@@ -109,6 +109,10 @@ declare -A floorplans=(
   # fitted the macro placer's area at 45%, so they stand in the same array at 30%. There the
   # hold repair after the clock tree stopped at its budget of 4,181 buffers with -6.0 ps left on
   # the 2,048 write-data bits, so it takes the larger budget.
+  # Placed only, to time the pick at full size. The floorplan's setup repair is skipped
+  # (REMOVE_ABC_BUFFERS) to keep the run short on a design of this size, so the placement is
+  # timed with the cells as synthesis sized them.
+  [sf_sched_pick_full]="REMOVE_ABC_BUFFERS=1"
   [sf_sched_maint]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
 )
 declare -A tops=(
@@ -185,6 +189,9 @@ export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 CFG
   if [ -n "${sizes[$unit]}" ]; then
     echo "export VERILOG_TOP_PARAMS   = ${sizes[$unit]}" >> "$dir/config.new"
+  fi
+  if [ -f "$root/syn/budgets/$unit.tcl" ]; then
+    echo "export SF_BUDGET_FILE       = $root/syn/budgets/$unit.tcl" >> "$dir/config.new"
   fi
   IFS=';' read -r -a settings <<< "${floorplans[$unit]:-}"
   for setting in "${settings[@]}"; do

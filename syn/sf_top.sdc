@@ -29,9 +29,16 @@ if {$layout} {
     set budget_options [list -reference_pin [get_pins [lindex [lsort $leaves] 0]]]
   }
 }
-set_input_delay  -max 800 -clock clk {*}$budget_options $ports_in
+
+# A layout piece whose neighbours are known may carry its own maximum delays in a budget file,
+# which run_pnr.sh names in SF_BUDGET_FILE. Every other run keeps the flat budgets.
+if {[info exists ::env(SF_BUDGET_FILE)]} {
+  source $::env(SF_BUDGET_FILE)
+} else {
+  set_input_delay  -max 800 -clock clk {*}$budget_options $ports_in
+  set_output_delay -max 800 -clock clk {*}$budget_options [all_outputs]
+}
 set_input_delay  -min 50 -clock clk {*}$budget_options $ports_in
-set_output_delay -max 800 -clock clk {*}$budget_options [all_outputs]
 set_output_delay -min 50 -clock clk {*}$budget_options [all_outputs]
 
 # The reset is deasserted synchronously outside the block, so layout times its recovery and
