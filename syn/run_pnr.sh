@@ -137,6 +137,9 @@ done
 # PNR_TARGET stops the flow at an earlier step (synth gives the cell count in a few minutes)
 target="${PNR_TARGET:-}"
 
+# Pieces that stop after global placement and are timed there, with no gate-level checks
+placed_only=" sf_sched_pick_full "
+
 # Flattened file list of sf_top.f without the top itself, for the flow's slang front end
 expand() {
   local line
@@ -152,7 +155,7 @@ expand() {
 }
 
 run_unit() {
-  local unit="$1" dir="$out/$1" top="${tops[$1]:-$1}"
+  local unit="$1" dir="$out/$1" top="${tops[$1]:-$1}" goal="$target"
   mkdir -p "$dir"
   expand "$root/rtl/sf_top.f" > "$dir/files.txt"
   cp -p "$root/syn/sf_top.sdc" "$dir/constraint.sdc"
@@ -206,13 +209,31 @@ CFG
     mv "$dir/config.new" "$dir/config.mk"
   fi
 
+  local placed=0
+  if [[ "$placed_only" == *" $unit "* ]]; then
+    placed=1
+    [ -n "$goal" ] || goal="$dir/results/asap7/$unit/base/3_3_place_gp.odb"
+  fi
+
   (
     cd "$dir"
     /usr/bin/time -f "%e s %M kB" -o "$dir/resources.txt" \
       make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$dir/config.mk" WORK_HOME="$dir" \
-      NUM_CORES="$cores" TMPDIR=/tmp $target > "$dir/flow.log" 2>&1
+      NUM_CORES="$cores" TMPDIR=/tmp $goal > "$dir/flow.log" 2>&1
   ) || { echo "layout of $unit failed (see $dir/flow.log)"; return 1; }
   [ -z "$target" ] || return 0
+
+  # Setup timing on placement parasitics for a piece that is placed only
+  if [ "$placed" = 1 ]; then
+    mkdir -p "$dir/placed"
+    (
+      cd "$dir"
+      SF_PLACED_DIR="$dir/placed" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$dir/config.mk" \
+        WORK_HOME="$dir" RUN_SCRIPT="$root/syn/time_placed.tcl" RUN_LOG_NAME_STEM=placed run \
+        > "$dir/placed.log" 2>&1
+    ) || { echo "placement timing of $unit failed (see $dir/placed.log)"; return 1; }
+    return 0
+  fi
 
   # Sign-off figures per corner on the routed database with extracted parasitics
   mkdir -p "$dir/signoff"
@@ -319,6 +340,7 @@ for unit in "${units[@]}"; do
     run_unit "$unit" || { status=1; continue; }
   fi
   [ -z "$target" ] || continue
+  [[ "$placed_only" != *" $unit "* ]] || continue
   [[ " $gate_units " == *" $unit "* ]] || continue
   if [[ "$steps" == *" reset "* ]]; then
     # shellcheck disable=SC2086
@@ -335,9 +357,13 @@ for unit in "${units[@]}"; do
   fi
 done
 [ -z "$target" ] || exit "$status"
-if [[ "$steps" == *" summary "* ]]; then
+routed=()
+for unit in "${units[@]}"; do
+  [[ "$placed_only" == *" $unit "* ]] || routed+=("$unit")
+done
+if [[ "$steps" == *" summary "* ]] && [ "${#routed[@]}" -gt 0 ]; then
   # shellcheck disable=SC2086
-  python3 "$root/syn/pnr_summary.py" "$out" "${units[@]}" --gate $gate_units | tee "$out/summary.txt" \
+  python3 "$root/syn/pnr_summary.py" "$out" "${routed[@]}" --gate $gate_units | tee "$out/summary.txt" \
     || status=1
 fi
 exit "$status"
