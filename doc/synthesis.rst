@@ -459,7 +459,15 @@ Inputs, ``rst_ni`` included 800      50
 Outputs                     800      50
 =========================== ======== ========
 
-The budgets are the same in synthesis and layout, but their reference
+A layout piece whose neighbours in the block are known may carry its own
+maximum port delays in ``syn/budgets/<piece>.tcl``. When that file exists,
+``syn/run_pnr.sh`` names it in ``SF_BUDGET_FILE`` and the SDC sources it in
+place of the two flat maximum delays, while the minimum delays stay at 50 ps.
+A budget is derived from the piece's neighbours and the library, never from
+the piece's own result. Every other piece and every synthesis run keeps the
+flat budgets above, and only ``sf_sched_pick_full`` has a budget file.
+
+The flat budgets are the same in synthesis and layout, but their reference
 differs. Before placement the clock is ideal and a port is timed against the
 edge at ``clk_i``. Once the clock is propagated, a piece's own flops see
 the insertion delay of its tree, and the units on either side of a port sit

@@ -26,8 +26,8 @@ proc path_summary {path_end} {
     set previous [list $pin $arrival]
   }
   return [format "%s -> %s slack %.1f arrival %.1f cells %d wire %.1f" \
-    [get_full_name [get_property [get_property $path_end startpoint] pin]] \
-    [get_full_name [get_property [get_property $path_end endpoint] pin]] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] \
     [get_property $path_end slack] [lindex $previous 1] $cells $wire]
 }
 
