@@ -15,9 +15,10 @@ proc path_summary {path_end} {
     set arrival [get_property $point arrival]
     if {$previous != ""} {
       set step [expr {$arrival - [lindex $previous 1]}]
-      set from_cell [get_full_name [get_cells -of_objects [lindex $previous 0]]]
-      if {[get_property $pin is_port] || [get_property [lindex $previous 0] is_port]
-          || $from_cell != [get_full_name [get_cells -of_objects $pin]]} {
+      set from [lindex $previous 0]
+      if {[get_property $pin is_port] || [get_property $from is_port]
+          || [get_full_name [get_cells -of_objects $from]]
+          != [get_full_name [get_cells -of_objects $pin]]} {
         set wire [expr {$wire + $step}]
       } else {
         incr cells
