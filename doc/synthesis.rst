@@ -897,3 +897,60 @@ encoder inputs and line slices of the channels it does not hold must leave
 its ports, as ``Channel`` selects one decoder of sf_ecc_dec, and test_smoke
 then takes the routed netlist in the instances whose parameters match. This
 has not been built.
+
+Full-size stage 2
+-----------------
+
+In the product, stage 2 chooses among all 160 read and 96 write candidates
+of a group in one cycle, so the reduced ``sf_sched_pick`` piece does not
+show whether its loop fits at 400 MHz. ``sf_sched_pick_full`` is the same
+module with its hazard state at its default parameters (``RdEntries`` 160,
+``WrEntries`` 96). It is taken through the stock flow up to global
+placement and no further, and ``syn/time_placed.tcl`` then times
+``3_3_place_gp.odb`` on placement parasitics (``estimate_parasitics
+-placement``) at both corners. The clock is ideal there, because no tree is
+built. The floorplan's setup repair is skipped (``REMOVE_ABC_BUFFERS``), so
+the cells keep the sizes that synthesis gave them and the slack is what the
+logic and the wires leave before any repair. The piece is not in the default
+list of ``make pnr``, and it is run with ``make pnr
+PNR_UNIT=sf_sched_pick_full``.
+
+Its port budgets stand for the neighbours it has in the block. Every input
+is launched by a register on the far side of a full-size queue side (the
+stage-1 candidates), and every output is captured by one of the few pick
+registers (``col_q`` and ``row_q`` in sf_sched), which are placed beside the
+piece. We size a queue side from the routed read queue at ``N`` 20, whose
+cells take 4,459 um2, scaled by its entries at the config's 45%
+utilization. That gives a square core of 281.6 um for the read queue
+(``N`` 160, 35,672 um2 of cells) and 218.1 um for the write side (``N``
+96, 21,403 um2). A wire across it is buffered with the RVT buffer (of ``BUFx2`` to
+``BUFx12``) that gives the least delay per micrometre at the slow corner,
+which is ``BUFx6f`` every 80 um at 74.6 ps per segment, with the platform's
+signal wire RC (32.3 Ohm and 0.173 fF per um) taken as an Elmore delay. The
+register is ``DFFASRHQNx1`` at the slow corner, with a clock slew of 40 ps.
+An output gets the setup time of that register and one repeater segment of
+wire. The inputs that are not candidates (the timing set, the pick
+registers, the rank commands) take the read side's budget, which is
+pessimistic for the pick registers beside the piece.
+
+=================================== ============= ============== ========
+Ports                               Register (ps) Wire (ps)      Max (ps)
+=================================== ============= ============== ========
+``wr_*``                            98.0 to Q     204.1 (218 um) 302
+All other inputs                    98.0 to Q     264.3 (282 um) 362
+Outputs                             28.8 setup    74.6 (80 um)   103
+=================================== ============= ============== ========
+
+``syn/budgets/derive_pick_full.py`` reads these figures from the slow
+Liberty files and ``setRC.tcl`` and writes
+``syn/budgets/sf_sched_pick_full.tcl``. With them a path from a read
+candidate to a pick output has 2,500 - 50 - 362 - 103 = 1,985 ps of logic
+and wire, against the 850 ps of the flat budgets.
+
+The first run of ``make pnr PNR_UNIT=sf_sched_pick_full NUM_CORES=3``
+was stopped in the flow's synthesis step, after more than 100 minutes in
+ABC with the flow's delay script on the whole flattened module, so there
+are no placement figures yet. Whether stage 2 meets 400 MHz at full size
+with its wires is therefore still open. The next run needs either more time
+for that step or a mapping setting for this piece (such as the flow's area
+script), which then goes in the ``floorplans`` table with its reason.
