@@ -39,6 +39,9 @@ declare -A sizes=(
   [sf_sched_queue_wr]="N 12 IsWrite 1 MaintN 4 IdxWidth 7 CountWidth 7"
   [sf_sched_bank]="Ranks 1"
   [sf_sched_pick]="RdEntries 20 WrEntries 12"
+  # Stage 2 at the product's 160 read and 96 write candidates. It is placed and timed on
+  # placement parasitics only, to measure the pick at full size, and never routed.
+  [sf_sched_pick_full]=""
   [sf_sched_enq]="ReadDepth 16 WriteDepth 8"
   [sf_sched_maint]="Depth 8 RdDepth 4 WrDepth 4"
   [sf_sched_mode]="WriteDepth 8 MaintWriteDepth 4 StepDepth 8"
@@ -121,10 +124,15 @@ declare -A floorplans=(
   # hold repair after the clock tree stopped at its budget of 4,181 buffers with -6.0 ps left on
   # the 2,048 write-data bits, so it takes the larger budget.
   [sf_sched_maint]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
+  # Placed only, to time the pick at full size. The floorplan's setup repair is skipped
+  # (REMOVE_ABC_BUFFERS) to keep the run short on a design of this size, so the placement is
+  # timed with the cells as synthesis sized them.
+  [sf_sched_pick_full]="REMOVE_ABC_BUFFERS=1"
 )
 declare -A tops=(
   [sf_ecc_encoders]="sf_ecc"
   [sf_sched_queue_wr]="sf_sched_queue"
+  [sf_sched_pick_full]="sf_sched_pick"
 )
 all_units="sf_csr sf_ecc_dec sf_ecc_encoders sf_refresh sf_rebuild sf_issue sf_align sf_raim_slice \
 sf_host_rd_table sf_host_rd_out sf_host_wr_port sf_host_rd_group sf_host_wr_group sf_ras_bucket sf_ras_dev \
@@ -143,6 +151,9 @@ done
 # PNR_TARGET stops the flow at an earlier step (synth gives the cell count in a few minutes)
 target="${PNR_TARGET:-}"
 
+# Pieces that stop after global placement and are timed there, with no gate-level checks
+placed_only=" sf_sched_pick_full "
+
 # Flattened file list of sf_top.f without the top itself, for the flow's slang front end
 expand() {
   local line
@@ -158,7 +169,7 @@ expand() {
 }
 
 run_unit() {
-  local unit="$1" dir="$out/$1" top="${tops[$1]:-$1}"
+  local unit="$1" dir="$out/$1" top="${tops[$1]:-$1}" goal="$target"
   mkdir -p "$dir"
   expand "$root/rtl/sf_top.f" > "$dir/files.txt"
   cp -p "$root/syn/sf_top.sdc" "$dir/constraint.sdc"
@@ -196,6 +207,9 @@ CFG
   if [ -n "${sizes[$unit]}" ]; then
     echo "export VERILOG_TOP_PARAMS   = ${sizes[$unit]}" >> "$dir/config.new"
   fi
+  if [ -f "$root/syn/budgets/$unit.tcl" ]; then
+    echo "export SF_BUDGET_FILE       = $root/syn/budgets/$unit.tcl" >> "$dir/config.new"
+  fi
   IFS=';' read -r -a settings <<< "${floorplans[$unit]:-}"
   for setting in "${settings[@]}"; do
     sed -i "/^export ${setting%%=*} /d" "$dir/config.new"
@@ -209,13 +223,31 @@ CFG
     mv "$dir/config.new" "$dir/config.mk"
   fi
 
+  local placed=0
+  if [[ "$placed_only" == *" $unit "* ]]; then
+    placed=1
+    [ -n "$goal" ] || goal="$dir/results/asap7/$unit/base/3_3_place_gp.odb"
+  fi
+
   (
     cd "$dir"
     /usr/bin/time -f "%e s %M kB" -o "$dir/resources.txt" \
       make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$dir/config.mk" WORK_HOME="$dir" \
-      NUM_CORES="$cores" TMPDIR=/tmp $target > "$dir/flow.log" 2>&1
+      NUM_CORES="$cores" TMPDIR=/tmp $goal > "$dir/flow.log" 2>&1
   ) || { echo "layout of $unit failed (see $dir/flow.log)"; return 1; }
   [ -z "$target" ] || return 0
+
+  # Setup timing on placement parasitics for a piece that is placed only
+  if [ "$placed" = 1 ]; then
+    mkdir -p "$dir/placed"
+    (
+      cd "$dir"
+      SF_PLACED_DIR="$dir/placed" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$dir/config.mk" \
+        WORK_HOME="$dir" RUN_SCRIPT="$root/syn/time_placed.tcl" RUN_LOG_NAME_STEM=placed run \
+        > "$dir/placed.log" 2>&1
+    ) || { echo "placement timing of $unit failed (see $dir/placed.log)"; return 1; }
+    return 0
+  fi
 
   # Sign-off figures per corner on the routed database with extracted parasitics
   mkdir -p "$dir/signoff"
@@ -322,6 +354,7 @@ for unit in "${units[@]}"; do
     run_unit "$unit" || { status=1; continue; }
   fi
   [ -z "$target" ] || continue
+  [[ "$placed_only" != *" $unit "* ]] || continue
   [[ " $gate_units " == *" $unit "* ]] || continue
   if [[ "$steps" == *" reset "* ]]; then
     # shellcheck disable=SC2086
@@ -338,9 +371,13 @@ for unit in "${units[@]}"; do
   fi
 done
 [ -z "$target" ] || exit "$status"
-if [[ "$steps" == *" summary "* ]]; then
+routed=()
+for unit in "${units[@]}"; do
+  [[ "$placed_only" == *" $unit "* ]] || routed+=("$unit")
+done
+if [[ "$steps" == *" summary "* ]] && [ "${#routed[@]}" -gt 0 ]; then
   # shellcheck disable=SC2086
-  python3 "$root/syn/pnr_summary.py" "$out" "${units[@]}" --gate $gate_units | tee "$out/summary.txt" \
+  python3 "$root/syn/pnr_summary.py" "$out" "${routed[@]}" --gate $gate_units | tee "$out/summary.txt" \
     || status=1
 fi
 exit "$status"
