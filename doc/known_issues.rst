@@ -161,10 +161,10 @@ Not yet verified or measured
        onto rewritten lines with their operators when the step table was
        added (see the planted-fault table's notes).
    * - Place and route
-     - ``make pnr`` routed twenty-three pieces with no open net and no DRC
+     - ``make pnr`` routed twenty-four pieces with no open net and no DRC
        violation, each with the current config and SDC, and each routed
        netlist leaves reset from X with every control output known in
-       Icarus and passed test_smoke in the block. Twenty-one meet setup and
+       Icarus and passed test_smoke in the block. Twenty-two meet setup and
        hold at both corners. sf_sched_enq misses setup at the slow corner
        by 7.7 ps on one combinational path from ``wb_addr_i`` to
        ``wr_alloc_o`` (-26.9 ps in its first run, -7.7 ps with setup
@@ -172,33 +172,41 @@ Not yet verified or measured
        sf_sched_pick misses setup at the slow corner by up to 625.9 ps on
        102 endpoints, 87 of them outputs reached combinationally from the
        candidate addresses through the hazard check and the pick (1,476 ps
-       of logic and wire against the 850 ps that two port budgets leave);
-       in the block those addresses are the queues' registers, and the
-       block's own path has not been timed since the pick was ranked by
-       source. Its second run was not made, because the same SDC cannot
-       close 626 ps; it takes a change of the port budgets or a register
-       in the pick. sf_host_rd_group and sf_align now route clean with
-       their macros in one array with cell sites between them.
-       sf_host_wr_group used both attempts before that cure and stopped in
-       the hold repair of clock tree synthesis (-18.9 ps at the repair's
-       buffer limit) and has not been run with it. sf_issue, on a die sized
-       from its pins, ends global routing with 990 overflowing edges near
-       one corner. sf_sched_maint routed clean in its fourth run, two more
-       than a piece's two attempts: two stopped in the floorplan (power
-       grid, then macro placement), one in the hold repair at its buffer
-       budget (-6.0 ps), and the fourth, with a larger hold-buffer budget,
-       was stopped in detailed routing by the out-of-memory killer beside
-       two other layouts and resumed from its global route. sf_raim, whole
-       on a die of 188 um, placed and routed globally with no overflow,
-       alone on the machine, but its
-       detailed routing with six threads passed 20 GB and was stopped by
-       the out-of-memory killer at 24.4 GB, and its second run, from the
-       global route with three threads, reached 20.6 GB at 40% of the first
-       iteration and was stopped. It is to be laid out by a parameter for
-       the channels it holds, which has not been built. sf_ecc_encoders,
-       sf_raim and sf_align reached 23.6 GB, 24.4 GB and 15.7 GB in
-       detailed routing, which limits how many layouts run together on a
-       24 GB machine. See Synthesis and timing, Layout results.
+       of logic and wire against the 850 ps that two port budgets leave).
+       Its second run was not made, because the same SDC cannot close
+       626 ps. A piece may now carry its own port budgets, and stage 2 at
+       the product's 160 read and 96 write candidates has budgets derived
+       from a full-size queue side and the pick registers, but its
+       placement-only run was stopped in the flow's synthesis after more
+       than 100 minutes in ABC, so stage 2 at full size has not been timed
+       with wires, and the block's own path has not been timed since the
+       pick was ranked by source. sf_host_wr_group, with its macros in one
+       array and the larger hold-buffer budget, routed with no violation in
+       its third run but failed the final power-grid check, because one
+       4 um channel between macros lost its ground strap's vias. Its fourth
+       run, with 5 um channels, placed and routed globally with no overflow
+       and was stopped in detailed routing with 285 violations left, so it
+       is not yet routed clean. sf_issue overflowed in global routing
+       because the macro placer had put its replay tile in the corner where
+       the overflow was. With the tile at the centre and the routability
+       mode of global placement off, its run to global routing ended with
+       no overflow, and its detailed routing, expected to need most of a
+       24 GB machine, has not been run. sf_sched_maint routed clean in its
+       fourth run, two more than a piece's two attempts: two stopped in the
+       floorplan (power grid, then macro placement), one in the hold repair
+       at its buffer budget (-6.0 ps), and the fourth, with a larger
+       hold-buffer budget, was stopped in detailed routing by the
+       out-of-memory killer beside two other layouts and resumed from its
+       global route. sf_raim is laid out as the first of its four codeword
+       slices (sf_raim_slice), which routed clean in one run and met setup
+       and hold at both corners, and its control outside the slices is in
+       no piece and is timed in ``make synth`` only, which has not been run
+       since the slices were added. Whole, on a die of 188 um, its detailed
+       routing had passed 20 GB in both runs. sf_ecc_encoders and sf_align
+       reached 23.6 GB and 15.7 GB in detailed routing, and sf_raim whole
+       passed 20 GB before it was split, which limits how many layouts run
+       together on a 24 GB machine. See Synthesis and timing, Layout
+       results.
    * - Long runs
      - ``make test-long`` ended once on this release with every run passed
        (README, test plan Long runs), and ``make beyond-design`` passed on

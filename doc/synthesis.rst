@@ -873,8 +873,9 @@ every channel, enough for a whole strap pair at any offset, and the array of
 fourth run the worst hold before repair was -29.8 ps, again on the read
 enable of ``g_tile[24]``, the repair mended its 1,277 failing endpoints to
 +20 ps with 5,671 buffers (4.3% of the area), and global routing ended with
-no overflow. Its detailed routing had not ended when these figures were
-taken, so its sign-off timing, reset check and test_smoke are not yet run.
+no overflow. Its detailed routing was stopped at 80% of its third
+iteration, with 285 violations left and 11.1 GB in use, before it had ended.
+It is to be run again with the same config, so its sign-off timing, reset check and test_smoke are not yet run.
 
 sf_issue
 --------

@@ -99,7 +99,7 @@ parameter set.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines and sf_sched before its pick was ranked by source, neither of which is timed | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-three pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-one of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick by 625.9 ps on port-to-port paths, and sf_host_wr_group and sf_issue missed (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim passed 20 GB whole and is not yet laid out by channels (see the layout table below) | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-four pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-two of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick by 625.9 ps on port-to-port paths, stage 2 at full size has not been timed with wires, and sf_host_wr_group and sf_issue are not yet routed (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
 `make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces but the queue sides and sf_sched_pick), three at a
@@ -132,7 +132,7 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins, macros in one array with 5 um channels, hold-buffer budget of 40% | 12,413 after synthesis | not yet routed clean: the first run with the array routed with no open net or DRC violation in 73 min and 12.6 GB, but failed the power-grid check (PSM-0069), because one 4 um channel had no ground strap; the next, with 5 um channels, placed and routed globally with no overflow, and its detailed routing had not ended | | | | | | |
+| sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins, macros in one array with 5 um channels, hold-buffer budget of 40% | 12,413 after synthesis | not yet routed clean: the first run with the array routed with no open net or DRC violation in 73 min and 12.6 GB, but failed the power-grid check (PSM-0069), because one 4 um channel had no ground strap; the next, with 5 um channels, placed and routed globally with no overflow, and its detailed routing was stopped at 80% of its third iteration with 285 violations left, to be run again | | | | | | |
 | sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins, replay tile at the centre, no routability mode in global placement | 36,822 after synthesis | not yet routed: run to global routing only, which ended with no overflow and +42.1 ps of setup slack at the slow corner on its parasitics, 37 min from global placement on 2 cores, 2.1 GB; with the tile in a corner it had ended with 990 overflowing edges there | | | | | | |
 | sf_sched_queue | read queue, `N` 20 | 40,880 | 4,459 | +173.6 / +535.7 | +48.6 / +24.4 | 179-237 / 108-147 | 99 min with 16 paused for memory, 12.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_queue_wr | write queue, `N` 12 | 25,283 | 2,789 | +223.8 / +559.4 | +38.2 / +19.6 | 129-166 / 74-97 | 47 min, 9.5 GB | every control output known | passed, block at the scheduler's layout depths |
