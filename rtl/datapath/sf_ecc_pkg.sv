@@ -31,21 +31,6 @@ package sf_ecc_pkg;
     logic [NumChannels-1:0][NumDevices-1:0] corr_devs;
   } raim_status_t;
 
-  // Parity sum of one stripe and the decoder summary of each channel
-  typedef struct packed {
-    read_src_e                               source;
-    dram_addr_t                              addr;
-    logic [NumChannels-1:0]                  killed;
-    logic [NumChannels-1:0]                  missing;
-    logic [NumChannels-1:0]                  suspect;
-    logic [NumChannels-1:0]                  has_corr;
-    logic [NumChannels-1:0]                  both_marks;
-    logic [NumChannels-1:0][NumDevices-1:0]  marked;
-    logic [NumChannels-1:0][NumDevices-1:0]  corr_devs;
-    logic [NumCodewords-1:0][NumDevices-1:0] sym_diff;
-    logic [NumCodewords-1:0]                 wide;
-  } raim_sum_t;
-
   // Cross-check result of one stripe, turned into its decode event a stage later
   typedef struct packed {
     read_src_e                               source;

@@ -103,23 +103,6 @@ module sf_raim
     end
   end
 
-  // Stripe summary with each codeword's parity difference from its slice
-  raim_sum_t summary;
-
-  always_comb begin
-    summary.source     = status_q.source;
-    summary.addr       = status_q.addr;
-    summary.killed     = status_q.killed;
-    summary.missing    = status_q.missing;
-    summary.suspect    = status_q.suspect;
-    summary.has_corr   = status_q.has_corr;
-    summary.both_marks = status_q.both_marks;
-    summary.marked     = status_q.marked;
-    summary.corr_devs  = status_q.corr_devs;
-    summary.sym_diff   = sum_sym_diff;
-    summary.wide       = sum_wide;
-  end
-
   // ---------------------------------------------------------------------------
   // Stage 2: suspects and cross-check
   // ---------------------------------------------------------------------------
@@ -129,10 +112,12 @@ module sf_raim
   raim_flags_t                   flags_d;
 
   sf_raim_check u_check (
-      .summary_i(summary),
-      .rebuild_o(rebuild_d),
-      .ue_o     (ue_d),
-      .flags_o  (flags_d)
+      .status_i  (status_q),
+      .sym_diff_i(sum_sym_diff),
+      .wide_i    (sum_wide),
+      .rebuild_o (rebuild_d),
+      .ue_o      (ue_d),
+      .flags_o   (flags_d)
   );
 
   logic                              check_valid_q;

@@ -6,7 +6,9 @@ module sf_raim_check
   import sf_pkg::*;
   import sf_ecc_pkg::*;
 (
-    input raim_sum_t summary_i,
+    input raim_status_t                                    status_i,
+    input logic         [NumCodewords-1:0][NumDevices-1:0] sym_diff_i,
+    input logic         [NumCodewords-1:0]                 wide_i,
 
     output logic        [NumChannels-1:0] rebuild_o,
     output logic                          ue_o,
@@ -24,9 +26,9 @@ module sf_raim_check
   always_comb begin
     dev_diff = '0;
     for (int unsigned w = 0; w < NumCodewords; w++) begin
-      dev_diff |= summary_i.sym_diff[w];
+      dev_diff |= sym_diff_i[w];
     end
-    beyond_limit = (summary_i.wide != '0);
+    beyond_limit = (wide_i != '0);
   end
 
   // Per-channel view
@@ -37,9 +39,9 @@ module sf_raim_check
 
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
-      erased[c]        = summary_i.killed[c] || summary_i.suspect[c];
-      candidate[c]     = summary_i.has_corr[c] || summary_i.both_marks[c];
-      unmarked_diff[c] = dev_diff & ~summary_i.marked[c];
+      erased[c]        = status_i.killed[c] || status_i.suspect[c];
+      candidate[c]     = status_i.has_corr[c] || status_i.both_marks[c];
+      unmarked_diff[c] = dev_diff & ~status_i.marked[c];
       one_diff_dev[c]  = (unmarked_diff[c] != '0) && !several(unmarked_diff[c]);
     end
   end
@@ -53,7 +55,7 @@ module sf_raim_check
     mismatch = (erased == '0) && (dev_diff != '0);
     sole_candidate = (candidate != '0) && !several_chan(candidate);
     blame = mismatch && sole_candidate &&
-        (((candidate & summary_i.both_marks) != '0) || !beyond_limit);
+        (((candidate & status_i.both_marks) != '0) || !beyond_limit);
     if ((erased != '0) && !several_chan(erased)) begin
       rebuild_o = erased;
     end else if (blame) begin
@@ -66,23 +68,23 @@ module sf_raim_check
 
   // Flags for the decode event
   always_comb begin
-    flags_o.source    = summary_i.source;
-    flags_o.addr      = summary_i.addr;
-    flags_o.killed    = summary_i.killed;
-    flags_o.missing   = summary_i.missing;
+    flags_o.source    = status_i.source;
+    flags_o.addr      = status_i.addr;
+    flags_o.killed    = status_i.killed;
+    flags_o.missing   = status_i.missing;
     flags_o.erased    = erased;
     flags_o.rebuild   = rebuild_o;
-    flags_o.has_corr  = summary_i.has_corr;
+    flags_o.has_corr  = status_i.has_corr;
     flags_o.candidate = candidate;
-    flags_o.suspect   = summary_i.suspect;
+    flags_o.suspect   = status_i.suspect;
     flags_o.one_diff  = one_diff_dev;
     flags_o.mismatch  = mismatch;
     flags_o.blame     = blame;
     flags_o.ue        = ue_o;
     for (int unsigned c = 0; c < NumChannels; c++) begin
-      flags_o.multi_dev[c] = several(summary_i.corr_devs[c]);
+      flags_o.multi_dev[c] = several(status_i.corr_devs[c]);
       flags_o.diff_dev[c]  = dev_index(unmarked_diff[c]);
-      flags_o.corr_dev[c]  = dev_index(summary_i.corr_devs[c]);
+      flags_o.corr_dev[c]  = dev_index(status_i.corr_devs[c]);
     end
   end
 
