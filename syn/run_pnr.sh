@@ -125,8 +125,8 @@ declare -A floorplans=(
   # the 2,048 write-data bits, so it takes the larger budget.
   [sf_sched_maint]="CORE_UTILIZATION=30;${macro_channels};MACRO_PLACEMENT_TCL=$root/syn/macro_array.tcl;${hold_buffers}"
   # Placed only, to time the pick at full size. The floorplan's setup repair is skipped
-  # (REMOVE_ABC_BUFFERS) to keep the run short on a design of this size, so the placement is
-  # timed with the cells as synthesis sized them.
+  # (REMOVE_ABC_BUFFERS) to keep the run short on a design of this size; the placement's own
+  # repair_design buffers and sizes for slew, capacitance and fanout before the timing.
   [sf_sched_pick_full]="REMOVE_ABC_BUFFERS=1"
 )
 declare -A tops=(
@@ -151,8 +151,14 @@ done
 # PNR_TARGET stops the flow at an earlier step (synth gives the cell count in a few minutes)
 target="${PNR_TARGET:-}"
 
-# Pieces that stop after global placement and are timed there, with no gate-level checks
+# Pieces that stop after global placement and its repair_design, and are timed there, with no
+# gate-level checks
 placed_only=" sf_sched_pick_full "
+
+# Pieces mapped by make synth's recipe (syn/run_synth.sh with SYNTH_VARIANT) and handed to the flow
+# as a netlist. The flow's own ABC delay script on the flattened sf_sched_pick at full size ran for
+# over 100 minutes without finishing; make synth's recipe maps it in under three.
+premapped=" sf_sched_pick_full "
 
 # Flattened file list of sf_top.f without the top itself, for the flow's slang front end
 expand() {
@@ -207,6 +213,15 @@ CFG
   if [ -n "${sizes[$unit]}" ]; then
     echo "export VERILOG_TOP_PARAMS   = ${sizes[$unit]}" >> "$dir/config.new"
   fi
+  if [[ "$premapped" == *" $unit "* ]]; then
+    # Mapped again only when a source is newer than the netlist, so that a rerun resumes
+    local netlist="$dir/premap/$top/$top.v"
+    if [ ! -s "$netlist" ] || [ -n "$(find $(cat "$dir/files.txt") -newer "$netlist" | head -1)" ]; then
+      SYNTH_VARIANT="$top $top" SYNTH_JOBS=1 bash "$root/syn/run_synth.sh" "$dir/premap" \
+        || { echo "mapping of $unit failed (see $dir/premap/$top)"; return 1; }
+    fi
+    echo "export SYNTH_NETLIST_FILES  = $netlist" >> "$dir/config.new"
+  fi
   if [ -f "$root/syn/budgets/$unit.tcl" ]; then
     echo "export SF_BUDGET_FILE       = $root/syn/budgets/$unit.tcl" >> "$dir/config.new"
   fi
@@ -226,7 +241,7 @@ CFG
   local placed=0
   if [[ "$placed_only" == *" $unit "* ]]; then
     placed=1
-    [ -n "$goal" ] || goal="$dir/results/asap7/$unit/base/3_3_place_gp.odb"
+    [ -n "$goal" ] || goal="$dir/results/asap7/$unit/base/3_4_place_resized.odb"
   fi
 
   (

@@ -1,6 +1,7 @@
-# Setup timing of a placed piece on placement parasitics, per corner
+# Setup timing of a placed piece on placement parasitics, per corner, after global placement and
+# the placement's repair_design
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 3_3_place_gp.odb 2_floorplan.sdc
+load_design 3_4_place_resized.odb 2_floorplan.sdc
 estimate_parasitics -placement
 set reports $::env(SF_PLACED_DIR)
 
@@ -51,7 +52,14 @@ foreach corner $::env(CORNERS) {
   foreach path_end $failing {
     set tns [expr {$tns + [get_property $path_end slack]}]
   }
-  set worst [get_property [find_timing_paths -scenes $corner -path_delay max] slack]
+  # One path per group (clk and the asynchronous resets), so take the least slack of them
+  set worst ""
+  foreach path_end [find_timing_paths -scenes $corner -path_delay max] {
+    set slack [get_property $path_end slack]
+    if {$worst == "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
   puts $summary [format "%s worst %.1f tns %.1f failing %d" $corner $worst $tns [llength $failing]]
   dict for {name options} $groups {
     set ends [find_timing_paths -scenes $corner -path_delay max {*}$options \
