@@ -875,7 +875,16 @@ enable of ``g_tile[24]``, the repair mended its 1,277 failing endpoints to
 +20 ps with 5,671 buffers (4.3% of the area), and global routing ended with
 no overflow. Its detailed routing was stopped at 80% of its third
 iteration, with 285 violations left and 11.1 GB in use, before it had ended.
-It is to be run again with the same config, so its sign-off timing, reset check and test_smoke are not yet run.
+The same config was then run again from the start with ``NUM_CORES=4``
+beside two other layouts. Hold repair and global routing came out as in the
+fourth run, and detailed routing ended with no violation after 29 minutes
+at a peak of 11.9 GB, the whole run taking 67 minutes and 12.2 GB. It meets
+setup and hold at both corners. Its worst setup path runs from
+``line_valid_i`` to ``wr_req_o`` (+132.5 ps), and its worst hold path at the
+slow corner is the reset to a port lock register (+51.9 ps). Its routed
+netlist leaves reset with every control output known and passes
+test_smoke. We count this run as the end of its second attempt, because the
+config is the one of the fourth run.
 
 sf_issue
 --------
@@ -905,9 +914,20 @@ placed the cells at 0.35 (18% of the core), mended hold on 241 endpoints with
 244 buffers after the clock tree, and ended global routing with no overflow
 after 6 extra iterations, with +42.1 ps of setup slack at the slow corner on
 global-route parasitics. It took 37 minutes from global placement on two
-cores, with a peak of 2.1 GB. Its detailed routing, sign-off, reset check and
-test_smoke are still to be run, alone on the machine, because a die this
-size is expected to need most of 24 GB there, as sf_ecc_encoders did.
+cores, with a peak of 2.1 GB.
+
+The same config was run again from synthesis to global routing with
+``NUM_CORES=4`` (36 minutes, the same +42.1 ps at the slow corner and +20.5
+ps of hold after 3 more hold buffers) and then resumed into detailed
+routing, with no other layout on the machine. Detailed routing was stopped
+by the out-of-memory killer in its first iteration both times, at 22.5 GB
+with six threads after 6 minutes and at 21.9 GB with two threads after 11
+minutes, so its memory does not follow the threads. A die of 202 um with
+57,552 nets and 1.18 m of global-route wire needs more than this 24 GB
+machine gives detailed routing. These were the two further attempts of the
+piece, so sf_issue is not routed, and its best result is the clean global
+route above. Its sign-off timing, reset check and test_smoke with a routed
+netlist are not run.
 
 sf_raim
 -------
@@ -960,15 +980,20 @@ In the product, stage 2 chooses among all 160 read and 96 write candidates
 of a group in one cycle, so the reduced ``sf_sched_pick`` piece does not
 show whether its loop fits at 400 MHz. ``sf_sched_pick_full`` is the same
 module with its hazard state at its default parameters (``RdEntries`` 160,
-``WrEntries`` 96). It is taken through the stock flow up to global
-placement and no further, and ``syn/time_placed.tcl`` then times
-``3_3_place_gp.odb`` on placement parasitics (``estimate_parasitics
--placement``) at both corners. The clock is ideal there, because no tree is
-built. The floorplan's setup repair is skipped (``REMOVE_ABC_BUFFERS``), so
-the cells keep the sizes that synthesis gave them and the slack is what the
-logic and the wires leave before any repair. The piece is not in the default
-list of ``make pnr``, and it is run with ``make pnr
-PNR_UNIT=sf_sched_pick_full``.
+``WrEntries`` 96). The flow's own synthesis, ABC with its delay script on
+the whole flattened module, had not finished after more than 100 minutes,
+so the piece is mapped by the recipe of ``make synth`` (``syn/run_synth.sh``
+with ``SYNTH_VARIANT``) and handed to the flow as its netlist
+(``SYNTH_NETLIST_FILES``). It is then taken through the stock flow up to
+global placement and the placement's ``repair_design``, and no further, and
+``syn/time_placed.tcl`` times ``3_4_place_resized.odb`` on placement
+parasitics (``estimate_parasitics -placement``) at both corners. The clock
+is ideal there, because no tree is built. The floorplan's setup repair is
+skipped (``REMOVE_ABC_BUFFERS``), so apart from the buffering and sizing of
+``repair_design`` for slew, capacitance and fanout, the cells keep the
+sizes that synthesis gave them, and the slack is what the logic and the
+wires leave before any timing repair. The piece is not in the default list
+of ``make pnr``, and it is run with ``make pnr PNR_UNIT=sf_sched_pick_full``.
 
 Its port budgets stand for the neighbours it has in the block. Every input
 is launched by a register on the far side of a full-size queue side (the

@@ -132,8 +132,8 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins, macros in one array with 5 um channels, hold-buffer budget of 40% | 12,413 after synthesis | not yet routed clean: the first run with the array routed with no open net or DRC violation in 73 min and 12.6 GB, but failed the power-grid check (PSM-0069), because one 4 um channel had no ground strap; the next, with 5 um channels, placed and routed globally with no overflow, and its detailed routing was stopped at 80% of its third iteration with 285 violations left, to be run again | | | | | | |
-| sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins, replay tile at the centre, no routability mode in global placement | 36,822 after synthesis | not yet routed: run to global routing only, which ended with no overflow and +42.1 ps of setup slack at the slow corner on its parasitics, 37 min from global placement on 2 cores, 2.1 GB; with the tile in a corner it had ended with 990 overflowing edges there | | | | | | |
+| sf_host_wr_group | `Depth` 8, die 158 um square from its 10,434 pins, macros in one array with 5 um channels, hold-buffer budget of 40% | 30,578 | 2,650 | +132.5 / +440.3 | +51.9 / +19.5 | 214-250 / 124-154 | 67 min on 4 cores (its fifth run, the config of the fourth), 12.2 GB | every control output known | passed, block at `WriteBufferDepth` 8 |
+| sf_issue | `ReplayEntries` 16, die 202 um square from its 13,362 pins, replay tile at the centre, no routability mode in global placement | 36,822 after synthesis | not routed: global routing ends with no overflow and +42.1 ps of setup slack at the slow corner on its parasitics (36 min on 4 cores, 2.1 GB), and detailed routing was stopped by the out-of-memory killer in its first iteration at 22.5 GB with six threads and at 21.9 GB with two | | | | | | |
 | sf_sched_queue | read queue, `N` 20 | 40,880 | 4,459 | +173.6 / +535.7 | +48.6 / +24.4 | 179-237 / 108-147 | 99 min with 16 paused for memory, 12.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_queue_wr | write queue, `N` 12 | 25,283 | 2,789 | +223.8 / +559.4 | +38.2 / +19.6 | 129-166 / 74-97 | 47 min, 9.5 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_pick | stage 2 with the hazard state, `RdEntries` 20, `WrEntries` 12 | 34,668 | 3,630 | **-625.9** / +134.7 | +46.4 / +19.8 | 132-170 / 76-105 | 77 min, 9.8 GB | every control output known | passed, block at the scheduler's layout depths |
