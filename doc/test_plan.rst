@@ -181,6 +181,19 @@ test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data b
                              KILLED, ERR_REBUILD with DEV 1).
 test_rebuild_share_mix       test_rebuild_share at SHARE 64 with the hosts issuing reads and writes
                              half and half, with the same checks.
+test_pick_rank_switch        two ranks, open page, and reads of one row of rank 0 on all four ports
+                             over every bank group, kept queued without a gap. Odd seeds send six reads
+                             to rank 1 in each group, one at a time and 600 cycles apart. The RD of
+                             each must go out within ``AGE_CAP + 512`` cycles of its AR handshake, the
+                             bound the interface specification gives under Patrol, here with far more
+                             than eight reads of the group outstanding. Each wait and the stream's AR
+                             to first R time are printed. Even seeds rebuild a channel at SHARE 64 on
+                             two ranks of eight bank groups of one bank with two rows (``ROW_BITS`` 1,
+                             below the specification's range) holding the zero fill, so that the walk
+                             reaches rank 1 within the run. Over 3,000 cycles in each rank the walk
+                             must advance within 5% of ``SHARE / 256`` lines per cycle, printed with
+                             the data-bus use and the walk's blocked-cause account. A kill of the
+                             rebuilt channel then stops the walk.
 test_pt2_walk_writeback      test_rb3_writeback_batch at SHARE 64 with host writes sent 0 to 399
                              cycles after the walk read, so they meet write-backs waiting for their
                              batch, taking their write entry, queued and issued. The
@@ -433,6 +446,32 @@ test_refresh_postpone_limit  reads of one open row in every bank group of bank 0
                              REFs on the PHY reaches POSTPONE_MAX in both groups and never passes
                              it, the DIMM's refresh count never exceeds ``POSTPONE_MAX + 1``, and
                              the number of refreshes sent at the limit is printed.
+test_pick_urgent_hits        open-page reads of one row in every bank group of both groups, port p on
+                             bank index p, each port pacing nine reads every 20 cycles (0.9 lines per
+                             cycle per group, a little under the data bus), so each bank gets a read
+                             about every 32 cycles and seldom holds two. POSTPONE_MAX 1, 4, 8 and 2
+                             (seeds 1 to 4), same-bank refresh on odd and all-bank refresh on even
+                             seeds, over ``POSTPONE_MAX + PULLIN_MAX + 6`` refresh intervals at the
+                             reset REFI. The owed count rebuilt from the REFs on the PHY reaches
+                             POSTPONE_MAX in both groups and never passes it, the DIMM's refresh count
+                             never exceeds ``POSTPONE_MAX + 1`` and every read returns its data. The
+                             share of reads that needed no ACT, the mean read queue at the observation
+                             points and the stream's AR to first R time are printed. ``+PACE_READS``
+                             and ``+PACE_CYCLES`` set another pace.
+test_pick_hit_behind_miss    open page. A read R0 to a bank open on another row, then on another port a
+                             read R1 of the open row 0 to 3 cycles later, 96 trials per group over its
+                             32 banks with 0 to 40 idle cycles before each pair. Then patrol at
+                             INTERVAL 128 reads row 0 while the hosts open the bank of every odd step
+                             on another row, and R1 of that row has its AR handshake at the RD of the
+                             even step before plus INTERVAL plus an offset of -24 to -4 cycles, four
+                             times each, so the sweep crosses the cycle in which the patrol read enters
+                             the queue. The even steps hit the row 0 that their bank kept open since
+                             its step 32 before, so their RD is a fixed time after the step. No DIMM
+                             violation, among them a column command to a closed bank, and every read
+                             returns its data. R1 must meet its row open at its AR handshake in at
+                             least half the host trials of each gap, and the sweep must put the RD of
+                             R1 both before the patrol read and, with its row open at the handshake,
+                             after it. The outcomes are printed by gap and by offset.
 ============================ ==========================================================================
 
 The read latency bound of the full-rate tests is built from the programmed

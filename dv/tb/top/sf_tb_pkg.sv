@@ -31,5 +31,6 @@ package sf_tb_pkg;
   `include "sf_tests_closure.svh"
   `include "sf_tests_writeback.svh"
   `include "sf_tests_maint.svh"
+  `include "sf_tests_pick.svh"
   `include "sf_tests.svh"
 endpackage

@@ -808,6 +808,7 @@ function automatic sf_test_base sf_test_create(string name);
       if (extra == null) extra = sf_test_create_batch(name);
       if (extra == null) extra = sf_test_create_writeback(name);
       if (extra == null) extra = sf_test_create_maint(name);
+      if (extra == null) extra = sf_test_create_pick(name);
       return extra;
     end
   endcase
