@@ -1029,8 +1029,27 @@ and wire, against the 850 ps of the flat budgets.
 
 The first run of ``make pnr PNR_UNIT=sf_sched_pick_full NUM_CORES=3``
 was stopped in the flow's synthesis step, after more than 100 minutes in
-ABC with the flow's delay script on the whole flattened module, so there
-are no placement figures yet. Whether stage 2 meets 400 MHz at full size
-with its wires is therefore still open. The next run needs either more time
-for that step or a mapping setting for this piece (such as the flow's area
-script), which then goes in the ``floorplans`` table with its reason.
+ABC with the flow's delay script on the whole flattened module. With the
+mapping of ``make synth`` (251,830 cells in 79 s) the run with
+``NUM_CORES=2`` placed the piece on a die of 229.6 um at the config's 45%
+utilization in 55 minutes up to ``3_4_place_resized.odb`` (2.7 GB), with
+316,090 cells after ``repair_design``. Its timing on placement parasitics
+took a further 42 minutes, most of it in the path queries per group.
+
+================ ================= ================================= ========= =====
+Corner           Worst slack (ps)  Worst path                        Cells     Wire
+================ ================= ================================= ========= =====
+slow, overall    -832.9            ``rd_addr_i`` to a pick register  58        160.2
+slow, reg to reg -604.8            busy mask to a pick register      59        153.7
+slow, to output  -812.6            ``rd_addr_i`` to ``col_pick_o``   57        152.5
+fast             +563.1            ``rd_addr_i`` to ``row_pick_o``   56        284.6
+================ ================= ================================= ========= =====
+
+Wire is the part of the path's delay, in picoseconds, between cells. At the
+slow corner 1,137 endpoints fail, with a total of -670.6 ns. The loop from
+the busy masks through the find-first over all entries back into the masks
+misses by 605 ps with 154 ps of wire, so the miss is in the depth of the
+logic more than in the wires, and stage 2 in one cycle does not meet
+400 MHz at full size. The pick was therefore split into two registered
+levels (see the scheduler design, Pick), and the piece is to be placed and
+timed again on that RTL.
