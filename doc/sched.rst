@@ -88,63 +88,113 @@ pick is unchanged.
 Pick
 ====
 
-The pick has two registered stages. Stage 1 works per queue side. An
-older-same-bank matrix (one bit per pair of entries, set at allocation) gives
-every entry the answer to "is there an older eligible request, or an older row
-hit, in my bank" without comparing ages, so each bank gets its oldest row hit as
-the column candidate, and otherwise its oldest request as the row candidate (ACT
-when the bank is closed, PRE when another row is open). Row e of the matrix
-holds the older entries of the bank and column e the younger ones, so the bank
-summaries that an entry needs (any eligible hit, any over-age request, another
-pending hit for the page policy) are OR reductions over both. We never build a
-per-bank vector from the entries, because a loop that ORs each entry into its
-bank's bit turns into a chain through every entry. When a bank holds a
-request older than ``age_cap``, its oldest request is the only candidate, which
-stops a stream of hits from starving a miss. The candidate is then qualified by
-the bank's timing and tagged with an age class (log2 of its age, class 7 above
-the cap).
+The pick has two registered stages, and the second of them runs in two levels.
+Stage 1 works per queue side. An older-same-bank matrix (one bit per pair of
+entries, set at allocation) gives every entry the answer to "is there an older
+eligible request, or an older row hit, in my bank" without comparing ages, so
+each bank gets its oldest row hit as the column candidate, and otherwise its
+oldest request as the row candidate (ACT when the bank is closed, PRE when
+another row is open). Row e of the matrix holds the older entries of the bank
+and column e the younger ones, so the bank summaries that an entry needs (any
+eligible hit, any over-age request, another pending hit for the page policy) are
+OR reductions over both. We never build a per-bank vector from the entries,
+because a loop that ORs each entry into its bank's bit turns into a chain
+through every entry. When a bank holds a request older than ``age_cap``, its
+oldest request is the only candidate, which stops a stream of hits from starving
+a miss. The candidate is then qualified by the bank's timing and tagged with an
+age class (log2 of its age, class 7 above the cap).
 
 Stage 2 takes one column command from the side of the current mode and one row
 command. The row command also comes from the side of the current mode, but when
 that side has none to send, an ACT of the other side may take the slot, so the
 rows of the next batch are open by the time the mode turns. The other side never
-sends a PRE, because the row it would close may still serve the current side. It keeps only the oldest age class present and breaks ties with a
-rotating priority, so "oldest first" holds to within a factor of two in age.
-The row slot goes, in this order, to a forced rank command (urgent refresh or
-RFM, self-refresh entry, quiesce close, power-down exit), an over-age request,
-a normal rank command (refresh due, self-refresh exit), any other ACT or PRE of
+sends a PRE, because the row it would close may still serve the current side.
+Stage 2 keeps only the oldest age class present and breaks ties with a rotating
+priority, so "oldest first" holds to within a factor of two in age. The row
+slot goes, in this order, to a forced rank command (urgent refresh or RFM,
+self-refresh entry, quiesce close, power-down exit), an over-age request, a
+normal rank command (refresh due, self-refresh exit), any other ACT or PRE of
 the current side, the ACT of a host read still in the enqueue stage (see
-below), an ACT of the other side, and last a low-priority rank command (refresh
-pull-in, power-down entry).
+Unloaded latency), an ACT of the other side, and last a low-priority rank
+command (refresh pull-in, power-down entry).
 
-The hazard state against the unseen picks (see Timing) sits in
-``sf_sched_hazard``. The winners of each side come from rotating find-first
-searches (``sf_ffs``), and their address and slot are read with
-``sf_onehot_select``, which transposes the entries so that each output bit is
-one AND-OR reduction rather than a chain through the entries.
+A search over all 160 read and 96 write entries does not fit in the loop from
+one pick to the next at 400 MHz, so stage 2 runs in two registered levels.
+Level 1 sorts the candidates of each side into groups by their registered rank
+and bank group, 32 groups per side, and registers one column winner and one
+row winner per group. Within a group it takes the oldest class that stage 1
+marked (for the row slot an over-age candidate first) and breaks ties with a
+find-first over the entry index, which starts after the entry that last won
+that side and slot. A winner is registered with its entry index, its bank
+within the group, its class, and the flags that level 2 needs: ACT or PRE,
+another pending hit for the page policy, and for a host write whether it counts
+toward the host writes of the batch. Level 1 leaves out the candidates that the
+busy masks of the picks it knows mark busy (see Timing), the entries that the
+column slot took in the two cycles before, and the writes outside the batch as
+the batch will stand in the next cycle.
+
+Level 2 looks the bank of each group winner up in the busy masks again, now
+with the pick of the cycle before, and then applies the rules above across the
+32 groups of each side, with the same class order and a rotating priority over
+the groups. The mode, the read hold, the pick enable and the end of the host
+writes of a batch are applied here for the whole side, because they can change
+between the two levels. The rank commands, the ACT from the enqueue stage and
+the fresh row hit (see Unloaded latency) enter level 2 directly, so their
+latency does not grow, and none of them moves a rotation. Once a winner is
+chosen, its full address and slot are read from its entry by index, outside the
+loop.
+
+Compared with a search over all entries in one cycle, three things change.
+Oldest first now holds within a rank and bank group at level 1 and across the
+groups at level 2, each to within the factor of two of the classes. A group
+offers one candidate per side and slot, so when level 2 finds its winner busy,
+the other candidates of the group wait a cycle even if one of them could go.
+And the page policy counts the other pending hits as stage 1 saw them two
+cycles before the pick instead of one, so a hit that arrives in between may
+find its row closed by auto-precharge.
+
+Both levels use rotating find-first searches (``sf_ffs``). The hazard state
+against the unseen picks sits in ``sf_sched_hazard``.
 
 Unloaded latency
 ================
 
 A host read accepted in cycle t (``rd_req_valid_i`` and ``rd_req_ready_o``)
-sits in the enqueue stage in t+1, is a queue entry from t+2 and reaches stage 2
-through stage 1 in t+3. A read to a closed bank that holds no other entry of
-the read side does not wait for that: stage 2 takes its ACT straight from the
-enqueue stage in t+1, after every queue candidate and before a low-priority rank
-command, and filters it against the unseen picks like any other row command.
-The blocker is not known yet at that point, which does not matter for an ACT,
-because a blocking write goes to the same row.
+sits in the enqueue stage in t+1 and is a queue entry from t+2. Stage 1 takes
+it in t+2, level 1 in t+3 and level 2 in t+4. Two shortcuts keep a read that
+meets an idle bank as fast as it was with stage 2 in one level.
+
+A read to a closed bank that holds no other entry of the read side has its ACT
+taken by level 2 straight from the enqueue stage in t+1, after every queue
+candidate and before a low-priority rank command. The blocker is not known yet
+at that point, which does not matter for an ACT, because a blocking write goes
+to the same row.
+
+A read that hits the open row of a bank holding no other entry of the read
+side, and that has no blocker, is offered to the column slot by level 2 in t+3,
+one cycle before its entry comes through level 1. We call it the fresh row hit.
+Its bank readiness for the next cycle is taken in t+2. It comes after every
+column candidate of the read side, only in read mode with the read hold clear,
+and not when a maintenance read enters the same bank beside it, because a walk
+read would rank above it in stage 1. A read with a blocker goes the normal way,
+since whether its blocker has issued is known only in stage 1.
+
+Both shortcuts are filtered against the picks that their readiness has not
+seen, like any other candidate (see Timing).
 
 ======================================== ================ =====================
 Bank state at acceptance                 ACT on the PHY   RD on the PHY
 ======================================== ================ =====================
-open, row hit                            none             t+4
+open, row hit, no other read entry       none             t+4
+open, row hit, other entries in the bank none             t+5 or later
 closed, no other read entry in the bank  t+2              t+2+RCD (t+8)
-closed, other entries in the bank        t+4 or later     ACT+RCD
-another row open                         PRE t+4, ACT+RP  ACT+RCD
+closed, other entries in the bank        t+5 or later     ACT+RCD
+another row open                         PRE t+5, ACT+RP  ACT+RCD
 ======================================== ================ =====================
 
-The figures in parentheses are for DDR5-6400 (RCD of 6).
+The figures in parentheses are for DDR5-6400 (RCD of 6). The RD after the ACT
+from the enqueue stage takes the normal way and reaches level 2 in t+5 at the
+earliest, which RCD of at least 5 covers.
 
 Timing
 ======
@@ -163,23 +213,31 @@ population that names such a rank is a configuration error, which the
 ``RankNotHeld`` assertion flags.
 
 The counters are loaded from the registered picks, so a pick made in cycle p is
-seen by stage 1 in cycle p+2 and by stage 2 in cycle p+3. Stage 2 therefore
-keeps the candidates of cycles p+1 and p+2 away from the pick of cycle p: the
-same entry, the same bank after a row command or an auto-precharge, the rank
-after a rank command, and the column and ACT spacings of the same rank and bank
-group (CCD, WTR, RTW, RTR, RRD, PPD), with the four-activate room reduced by the
-ACTs in flight. A rank command that shares the cycle with a column command to
+seen by stage 1 in cycle p+2. Stage 1 qualifies its candidates for the cycle in
+which level 2 takes them, two cycles on, so a bank is ready for stage 1 when
+every counter that applies to it is at most two and the four-activate window
+of its rank has a slot that is free by then. Level 2 in cycle c therefore sees candidates that were
+qualified without the picks of c-1, c-2 and c-3, and it keeps them away from
+those three picks: the same entry, the same bank after a row command or an
+auto-precharge, the rank after a rank command, and the column and ACT spacings
+of the same rank and bank group (CCD, WTR, RTW, RTR, RRD, PPD), with the
+four-activate room reduced by the ACTs in flight.
+
+The rank controller, the ACT from the enqueue stage and the fresh row hit still
+take the bank state for the next cycle (counters at most one), one cycle before
+level 2 takes their command, so they only need to be kept away from the picks
+of c-1 and c-2. A rank command that shares the cycle with a column command to
 its rank wins, and the column command waits a cycle, because the row slot comes
 first within the cycle.
 
 Stage 2 must pick in every cycle at 400 MHz, so its loop from one pick to the
-next holds no comparison of a candidate's address with a pick. In the cycle of
-a pick, ``sf_sched_hazard`` decodes the winner's rank, bank group and bank (and
-any power-state command or join REFab sent beside the pick) into registered
-busy masks:
+next holds no comparison of a candidate's address with a pick and no search
+over the entries. In the cycle of a pick, ``sf_sched_hazard`` decodes the
+winner's rank, bank group and bank (and any power-state command or join REFab
+sent beside the pick) into registered busy masks:
 
 =============== ======= =====================================================
-Mask            Size    Set for the next cycle when
+Mask            Size    Set when
 =============== ======= =====================================================
 column, reads   bank    auto-precharge, ACT or PRE to the bank, a rank
                         command covering it, or a column spacing from the
@@ -192,24 +250,69 @@ PRE             bank    a column command or a row command to the bank, a
                         rank command covering it, or PPD to its rank
 rank-level      rank    any command to the rank, a rank command, a command
                         to the bank index of a same-bank command, or PPD
-entry           entry   the entry was picked
+entry           entry   the column slot took the entry (level 1 only)
+group           group   the column slot took a command to the rank and bank
+                        group (level 2 only)
 =============== ======= =====================================================
 
-The pick of cycle p sets the masks for cycle p+1 with the spacings counted
-against a gap of one cycle, and the pick of cycle p-1, read from its register,
-adds its spacings against a gap of two. Each candidate then looks its own
-registered bank up in the column mask of its side, or in the ACT or PRE mask,
-and the rank commands look up their rank. The loop is therefore the mask
-lookup, the ready mask, the find-first over the entries, the selection of the
-winner's bank fields and their decode into the masks.
+A spacing sets a mask only while it is longer than the gap between the pick and
+the cycle that looks the mask up. The masks are kept in three sets, which hold
+different picks. The table gives each set as it is looked up in cycle c.
 
-For example, with RRD_L of two cycles, an ACT to rank 0, bank group 3, bank 0
-picked in cycle p marks every bank of that bank group in the ACT mask of cycle
-p+1, so an ACT to bank 2 of the group that stage 1 offers in p+1 waits, and in
-p+2 stage 1 still has not seen the first ACT but the gap is two cycles, which
-RRD_L allows. A RD picked in cycle p blocks a PREsb or PREab of the refresh
-unit to its rank in p+1 and p+2, and from p+3 the bank's own RTP counter
-holds it.
+========= ============================ ==========================================
+Set       Picks held, with their gap   Looked up by
+========= ============================ ==========================================
+level 2   c-1 (1), c-2 (2), c-3 (3)    every group winner in level 2, by its bank
+level 1   c-1 (2), c-2 (3)             every entry in level 1, by its registered
+                                       bank, for the level-2 pick of c+1
+direct    c-1 (1), c-2 (2)             the rank commands (rank-level masks), the
+                                       ACT from the enqueue stage (ACT masks) and
+                                       the fresh row hit (read column masks)
+========= ============================ ==========================================
+
+The level-2 set for cycle c+1 is the decode of the pick of c against a gap of
+one, ORed with the level-1 set of c. It therefore holds every pick that the
+level-2 candidates have not seen, whether or not level 1 already filtered them.
+The loop is the lookup of each group winner's bank in the level-2 set, which is
+a 4:1 selection because the group fixes the rank and bank group, the ready
+mask over the 32 groups, the class choice and find-first over the groups, the
+selection of the winner's bank fields, and their decode into the three sets.
+The search over the entries sits in level 1, between the registered stage-1
+results and the level-1 registers, and reads the level-1 set.
+
+A column winner can be offered again until stage 1 sees it issued, which
+reaches level 2 in the fourth cycle after the pick. Level 1 leaves out the
+entries that the column slot took in the two cycles before. Level 2 takes no
+column command from the rank and bank group that the column slot served in the
+cycle before, on either side, because level 1 chose the winner of that group
+in the same cycle as the pick. This costs no column command that the timing
+allows, since two column commands to one rank and bank group are at least two
+cycles apart at every legal register value (CCD_L, CCD_L_WR, WTR_L and RTW are
+all at least two). A row winner offered again needs no such rule, because a
+row command marks its bank busy in the ACT and PRE masks of all three sets. A
+column command dropped for a rank command still sets the masks, its entry and
+its group, so it only holds its bank, its spacings and its entry back for three
+cycles.
+
+The four-activate room of the level-2 and direct sets comes from the counters
+of the cycle before. For cycle c it is the room that those counters give for
+cycle c, less the ACTs picked in c-1 and c-2, because they have seen the ACT of
+c-3. The level-1 set takes the room for the level-2 cycle less the two ACTs it
+knows, and stage 1 only asks for a free slot. So the final check still counts
+two ACTs in flight, and the earlier checks may pass a candidate that level 2
+then holds back, but never hold back one that may go.
+
+For example, take RRD_L of three cycles, which is legal above the minimum of
+two. An ACT to rank 0, bank group 3, bank 0 picked in cycle p marks every bank
+of that bank group in the level-2 ACT masks of p+1 and p+2, and in the level-1
+ACT mask of p+1, so level 1 offers none of the group's ACTs for p+2. In p+3
+the gap is three, which RRD_L allows, and from p+4 on the candidates come from
+stage-1 results that saw the ACT. Bank 0 stays busy for ACT and PRE from p+1
+to p+3, so its own ACT, which can reach level 2 again until p+3, goes out
+once. A RD picked in cycle p blocks a PREsb or PREab of the refresh unit to its
+rank in p+1 and p+2 through the direct set, and from p+3 the bank's own RTP
+counter holds it, because the rank command of p+3 was chosen in p+2 from
+counters that have seen the RD.
 
 Auto-precharge closes the bank in our state at once. The bank may be activated
 again RP cycles after the first cycle in which an explicit PRE would have been
@@ -242,9 +345,11 @@ write-backs that arrive during the batch wait for the next one, so a read phase
 always follows. Write mode turns back to reads once the batch has sent its host
 writes, every counted write-back has entered or been dropped, and every
 write-back of the batch has been picked. Stage 1
-leaves writes outside the batch out of its candidates, and stage 2 masks them
-again because stage-1 results are a cycle old. Writes returned by a retry are
-always open.
+leaves writes outside the batch out of its candidates. Its results are two
+cycles old when level 2 takes them, so level 1 masks them again with the batch
+as it will stand in the next cycle, and level 2 drops a host write once the
+batch has sent its count of host writes, which the pick of the cycle before
+may have completed. Writes returned by a retry are always open.
 
 Read mode starts in the cycle in which the batch's last WR goes out, but the
 first read still waits for its bank. A read to a bank that the batch closed
@@ -365,7 +470,9 @@ unretired, and the pick pipeline is empty. While the acknowledge is high no
 command is picked. ``banks_closed_i`` marks the banks of every rank that is not
 in power-down or self-refresh closed, and treats that moment as their PRE.
 ``pick_stop_i`` in cycle n gives NOP slots from cycle n+1, and the pick resumes
-one cycle after the stop, the recovery close and the last requeue have ended.
+two cycles after the stop, the recovery close and the last requeue have ended,
+so that level 1 again holds winners from stage-1 results that have seen the
+closed banks and the returned entries.
 ``close_ok_o`` tells the issue stage, per rank, that its recovery PREab may go
 out. It is set when every bank counter of the rank and its tRFC, tRFM, tXP,
 tXS and tPPD counters have run out, whether we think the bank open or closed,
@@ -436,7 +543,8 @@ entry keeps a walk bit, set from the step's kind when its read or write-back
 enters the queue. In stage 1 each bank offers, in this order, its oldest walk
 entry, its oldest entry past ``age_cap`` (host or scrub), its oldest scrub
 entry, and only then its oldest row hit or oldest request. Stage 2 takes the
-oldest class among the candidates, and the classes above the host age classes
+oldest class among the candidates (within each rank and bank group at level 1,
+then across the groups at level 2), and the classes above the host age classes
 are, from the top, walk, past ``age_cap`` and scrub. The over-age flag that
 wins the row slot ahead of normal-priority rank commands is set on the top
 class only when that class is walk or past ``age_cap``, so a walk ACT also
@@ -603,6 +711,9 @@ expected result. Run it with ``dv/unit/sched/run.sh``.
 
 Results
 =======
+
+Every figure of this section was measured with stage 2 in a single level, and
+none has been run with the two levels yet.
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
 and runs 33 fixed seeds with ``+verilator+rand+reset+2``, the last four on a
@@ -801,6 +912,9 @@ why the top level stays several points below the bench.
 Not built yet
 =============
 
+* Stage 2 in two levels, with the fresh row hit and the three sets of busy
+  masks (see Pick, Unloaded latency and Timing). The RTL still picks in a
+  single level, with one set of masks that holds the last two picks.
 * The quiet ``alert_window`` before PDE and SRE, which needs the alert window
   and the idleness of the other group in the scheduler, or a hold in
   ``sf_issue``.
