@@ -3,6 +3,7 @@ ${SF_ROOT}/rtl/sched/sf_sched_queue.sv
 ${SF_ROOT}/rtl/sched/sf_sched_bank.sv
 ${SF_ROOT}/rtl/sched/sf_sched_rank.sv
 ${SF_ROOT}/rtl/sched/sf_sched_hazard.sv
+${SF_ROOT}/rtl/sched/sf_sched_level1.sv
 ${SF_ROOT}/rtl/sched/sf_sched_pick.sv
 ${SF_ROOT}/rtl/sched/sf_sched_maint.sv
 ${SF_ROOT}/rtl/sched/sf_sched_mode.sv

@@ -1,7 +1,8 @@
 // Per-group command scheduler. Requests enter through a one-cycle enqueue stage that finds
 // their blocker (the youngest queued write to the line) and their row-hit state. The pick
 // runs in two registered stages: a candidate per bank in each queue side, then one column
-// and one row command across banks, with refresh, power and quiesce handled per rank.
+// and one row command across banks, itself in two levels (a winner per rank and bank group,
+// then across the groups), with refresh, power and quiesce handled per rank.
 `include "sf_assert.svh"
 
 module sf_sched
@@ -150,6 +151,8 @@ module sf_sched
   logic                                             fresh_act;
   dram_addr_t                                       fresh_addr;
   logic       [   SideIdxWidth-1:0]                 fresh_idx;
+  logic                                             fresh_hit;
+  logic       [   SideIdxWidth-1:0]                 fresh_hit_idx;
   logic       [       MaxRanks-1:0]                 enq_rank_busy;
 
   // ---------------------------------------------------------------------------
@@ -277,6 +280,11 @@ module sf_sched
   logic [    MaxRanks-1:0]                                  ref_ok;
   logic [    MaxRanks-1:0]                                  exit_ok;
   logic [    MaxRanks-1:0][              2:0]               faw_room;
+  logic [    MaxRanks-1:0][              2:0]               faw_room_ahead;
+  logic [NumFlatBanks-1:0]                                  col_ok_rd_next;
+  logic [NumFlatBanks-1:0]                                  act_ok_next;
+  logic [NumFlatBanks-1:0]                                  act_forced;
+  logic [NumFlatBanks-1:0]                                  col_forced;
   logic [    MaxRanks-1:0]                                  rank_active;
   logic [    MaxRanks-1:0]                                  blk_act_rank;
   logic [    MaxRanks-1:0][     MaxBanks-1:0]               blk_act_sb;
@@ -291,37 +299,42 @@ module sf_sched
   sf_sched_bank #(
       .Ranks(Ranks)
   ) u_bank (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .timing_cfg_i  (timing_cfg_q),
-      .col_pick_i    (col_q),
-      .row_pick_i    (row_q),
-      .banks_closed_i(banks_closed_i),
-      .rank_active_i (rank_active),
-      .blk_act_rank_i(blk_act_rank),
-      .blk_act_sb_i  (blk_act_sb),
-      .blk_cas_rank_i(blk_cas_rank),
-      .blk_cas_sb_i  (blk_cas_sb),
-      .act_block_i   (act_block),
-      .bank_open_o   (bank_open),
-      .bank_open_d_o (bank_open_d),
-      .bank_row_d_o  (bank_row_d),
-      .close_o       (bank_close),
-      .col_ok_rd_o   (col_ok_rd),
-      .col_ok_wr_o   (col_ok_wr),
-      .act_ok_o      (act_ok),
-      .pre_ok_o      (pre_ok),
-      .all_closed_o  (all_closed),
-      .all_act_ok_o  (all_act_ok),
-      .preab_ok_o    (preab_ok),
-      .sb_closed_o   (sb_closed),
-      .sb_act_ok_o   (sb_act_ok),
-      .sb_pre_ok_o   (sb_pre_ok),
-      .any_ok_o      (any_ok),
-      .ref_ok_o      (ref_ok),
-      .exit_ok_o     (exit_ok),
-      .faw_room_o    (faw_room),
-      .close_ok_o    (close_ok_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .timing_cfg_i    (timing_cfg_q),
+      .col_pick_i      (col_q),
+      .row_pick_i      (row_q),
+      .banks_closed_i  (banks_closed_i),
+      .rank_active_i   (rank_active),
+      .blk_act_rank_i  (blk_act_rank),
+      .blk_act_sb_i    (blk_act_sb),
+      .blk_cas_rank_i  (blk_cas_rank),
+      .blk_cas_sb_i    (blk_cas_sb),
+      .act_block_i     (act_block),
+      .bank_open_o     (bank_open),
+      .bank_open_d_o   (bank_open_d),
+      .bank_row_d_o    (bank_row_d),
+      .close_o         (bank_close),
+      .col_ok_rd_o     (col_ok_rd),
+      .col_ok_wr_o     (col_ok_wr),
+      .act_ok_o        (act_ok),
+      .pre_ok_o        (pre_ok),
+      .col_ok_rd_next_o(col_ok_rd_next),
+      .act_ok_next_o   (act_ok_next),
+      .act_forced_o    (act_forced),
+      .col_forced_o    (col_forced),
+      .all_closed_o    (all_closed),
+      .all_act_ok_o    (all_act_ok),
+      .preab_ok_o      (preab_ok),
+      .sb_closed_o     (sb_closed),
+      .sb_act_ok_o     (sb_act_ok),
+      .sb_pre_ok_o     (sb_pre_ok),
+      .any_ok_o        (any_ok),
+      .ref_ok_o        (ref_ok),
+      .exit_ok_o       (exit_ok),
+      .faw_room_o      (faw_room),
+      .faw_room_ahead_o(faw_room_ahead),
+      .close_ok_o      (close_ok_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -365,7 +378,8 @@ module sf_sched
       .bank_open_i        (bank_open),
       .bank_open_d_i      (bank_open_d),
       .bank_row_d_i       (bank_row_d),
-      .act_ok_i           (act_ok),
+      .act_ok_i           (act_ok_next),
+      .col_ok_rd_i        (col_ok_rd_next),
       .rd_bank_idle_i     (rd_bank_idle),
       .read_open_i        (!write_mode_q && !read_hold_q),
       .rd_alloc_o         (rd_alloc),
@@ -378,6 +392,8 @@ module sf_sched
       .fresh_act_o        (fresh_act),
       .fresh_addr_o       (fresh_addr),
       .fresh_idx_o        (fresh_idx),
+      .fresh_hit_o        (fresh_hit),
+      .fresh_hit_idx_o    (fresh_hit_idx),
       .rank_busy_o        (enq_rank_busy),
       .busy_o             (enq_busy)
   );
@@ -392,8 +408,13 @@ module sf_sched
   logic       [  WrIdxWidth-1:0]                requeue_wr_idx;
   logic                                         retire_wr;
   logic       [   WrEntries-1:0]                wr_open;
+  logic       [   WrEntries-1:0]                wr_open_next;
+  logic       [   WrEntries-1:0]                wr_counted_next;
+  logic                                         host_open;
+  logic                                         write_mode_next;
   logic       [   RdEntries-1:0]                rd_col_ready;
   logic       [   RdEntries-1:0]                rd_col_top;
+  logic       [   RdEntries-1:0]                rd_col_over;
   logic       [   RdEntries-1:0]                rd_row_ready;
   logic       [   RdEntries-1:0]                rd_row_top;
   logic       [   RdEntries-1:0]                rd_row_over;
@@ -409,6 +430,7 @@ module sf_sched
   logic       [    MaxRanks-1:0]                rd_rank_busy;
   logic       [   WrEntries-1:0]                wr_col_ready;
   logic       [   WrEntries-1:0]                wr_col_top;
+  logic       [   WrEntries-1:0]                wr_col_over;
   logic       [   WrEntries-1:0]                wr_row_ready;
   logic       [   WrEntries-1:0]                wr_row_top;
   logic       [   WrEntries-1:0]                wr_row_over;
@@ -465,6 +487,7 @@ module sf_sched
       .retire_wr_o        (retire_wr),
       .rd_col_ready_o     (rd_col_ready),
       .rd_col_top_o       (rd_col_top),
+      .rd_col_over_o      (rd_col_over),
       .rd_row_ready_o     (rd_row_ready),
       .rd_row_top_o       (rd_row_top),
       .rd_row_over_o      (rd_row_over),
@@ -482,6 +505,7 @@ module sf_sched
       .rd_bank_idle_o     (rd_bank_idle),
       .wr_col_ready_o     (wr_col_ready),
       .wr_col_top_o       (wr_col_top),
+      .wr_col_over_o      (wr_col_over),
       .wr_row_ready_o     (wr_row_ready),
       .wr_row_top_o       (wr_row_top),
       .wr_row_over_o      (wr_row_over),
@@ -570,47 +594,39 @@ module sf_sched
       .MaintWriteDepth(MaintWriteDepth),
       .StepDepth      (StepDepth)
   ) u_mode (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .sched_cfg_i     (sched_cfg_i),
-      .col_q_i         (col_q),
-      .issue_wr_i      (issue_wr),
-      .issue_wr_idx_i  (issue_wr_idx),
-      .requeue_wr_i    (requeue_wr),
-      .requeue_wr_idx_i(requeue_wr_idx),
-      .rd_any_elig_i   (rd_any_elig),
-      .rd_host_aged_i  (rd_host_aged),
-      .rd_pend_count_i (rd_pend_count),
-      .wr_any_elig_i   (wr_any_elig),
-      .wr_host_aged_i  (wr_host_aged),
-      .wr_maint_aged_i (wr_maint_aged),
-      .wr_pend_count_i (wr_pend_count),
-      .wr_maint_count_i(wr_maint_count),
-      .wr_pend_i       (wr_pend),
-      .wb_wait_count_i (wb_wait_count),
-      .wb_wait_aged_i  (wb_wait_aged),
-      .wb_wait_any_i   (wb_wait_any),
-      .wb_wait_ready_i (wb_wait_ready),
-      .wb_take_i       (wb_valid),
-      .wb_alloc_i      (wb_alloc),
-      .wb_alloc_idx_i  (WrIdxWidth'(WriteDepth) + WrIdxWidth'(wb_entry)),
-      .wb_drain_o      (wb_drain),
-      .write_mode_o    (write_mode_q),
-      .read_hold_o     (read_hold_q),
-      .wr_open_o       (wr_open)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sched_cfg_i      (sched_cfg_i),
+      .col_q_i          (col_q),
+      .issue_wr_i       (issue_wr),
+      .issue_wr_idx_i   (issue_wr_idx),
+      .requeue_wr_i     (requeue_wr),
+      .requeue_wr_idx_i (requeue_wr_idx),
+      .rd_any_elig_i    (rd_any_elig),
+      .rd_host_aged_i   (rd_host_aged),
+      .rd_pend_count_i  (rd_pend_count),
+      .wr_any_elig_i    (wr_any_elig),
+      .wr_host_aged_i   (wr_host_aged),
+      .wr_maint_aged_i  (wr_maint_aged),
+      .wr_pend_count_i  (wr_pend_count),
+      .wr_maint_count_i (wr_maint_count),
+      .wr_pend_i        (wr_pend),
+      .wb_wait_count_i  (wb_wait_count),
+      .wb_wait_aged_i   (wb_wait_aged),
+      .wb_wait_any_i    (wb_wait_any),
+      .wb_wait_ready_i  (wb_wait_ready),
+      .wb_take_i        (wb_valid),
+      .wb_alloc_i       (wb_alloc),
+      .wb_alloc_idx_i   (WrIdxWidth'(WriteDepth) + WrIdxWidth'(wb_entry)),
+      .wb_drain_o       (wb_drain),
+      .write_mode_o     (write_mode_q),
+      .read_hold_o      (read_hold_q),
+      .wr_open_o        (wr_open),
+      .host_open_o      (host_open),
+      .write_mode_next_o(write_mode_next),
+      .wr_open_next_o   (wr_open_next),
+      .wr_counted_next_o(wr_counted_next)
   );
-
-  logic [RdEntries-1:0] rd_col_open;
-  logic [RdEntries-1:0] rd_row_open;
-  logic [WrEntries-1:0] wr_col_open;
-  logic [WrEntries-1:0] wr_row_open;
-
-  assign rd_col_open = read_hold_q ? '0 : rd_col_ready;
-  assign rd_row_open = read_hold_q ? '0 : rd_row_ready;
-
-  // Stage 1 already leaves out writes outside the batch, but its results are a cycle old
-  assign wr_col_open = wr_col_ready & wr_open;
-  assign wr_row_open = wr_row_ready & wr_open;
 
   `SF_ASSERT_NEVER(
       WriteOutsideBatch,
@@ -625,43 +641,53 @@ module sf_sched
       .RdEntries(RdEntries),
       .WrEntries(WrEntries)
   ) u_pick (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .timing_cfg_i  (timing_cfg_q),
-      .page_policy_i (sched_cfg_i.page_policy),
-      .enable_i      (pick_enable),
-      .bank_enable_i (!quiesce_req_i),
-      .write_mode_i  (write_mode_q),
-      .rd_col_ready_i(rd_col_open),
-      .rd_col_top_i  (rd_col_top),
-      .rd_row_ready_i(rd_row_open),
-      .rd_row_top_i  (rd_row_top),
-      .rd_row_over_i (rd_row_over),
-      .rd_row_act_i  (rd_row_act),
-      .rd_other_hit_i(rd_other_hit),
-      .rd_addr_i     (rd_addr),
-      .rd_slot_i     (rd_slot),
-      .wr_col_ready_i(wr_col_open),
-      .wr_col_top_i  (wr_col_top),
-      .wr_row_ready_i(wr_row_open),
-      .wr_row_top_i  (wr_row_top),
-      .wr_row_over_i (wr_row_over),
-      .wr_row_act_i  (wr_row_act),
-      .wr_other_hit_i(wr_other_hit),
-      .wr_addr_i     (wr_addr),
-      .wr_slot_i     (wr_slot),
-      .fresh_act_i   (fresh_act),
-      .fresh_addr_i  (fresh_addr),
-      .fresh_idx_i   (fresh_idx),
-      .rank_cmd_i    (rank_cmd),
-      .rank_level_i  (rank_level),
-      .faw_room_i    (faw_room),
-      .row_side_i    (row_side),
-      .col_q_i       (col_q),
-      .row_q_i       (row_q),
-      .col_pick_o    (col_pick),
-      .col_slot_o    (col_slot),
-      .row_pick_o    (row_pick)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .timing_cfg_i     (timing_cfg_q),
+      .page_policy_i    (sched_cfg_i.page_policy),
+      .enable_i         (pick_enable),
+      .bank_enable_i    (!quiesce_req_i),
+      .write_mode_i     (write_mode_q),
+      .write_mode_next_i(write_mode_next),
+      .read_hold_i      (read_hold_q),
+      .host_open_i      (host_open),
+      .wr_open_next_i   (wr_open_next),
+      .wr_counted_next_i(wr_counted_next),
+      .rd_col_ready_i   (rd_col_ready),
+      .rd_col_top_i     (rd_col_top),
+      .rd_col_over_i    (rd_col_over),
+      .rd_row_ready_i   (rd_row_ready),
+      .rd_row_top_i     (rd_row_top),
+      .rd_row_over_i    (rd_row_over),
+      .rd_row_act_i     (rd_row_act),
+      .rd_other_hit_i   (rd_other_hit),
+      .rd_addr_i        (rd_addr),
+      .rd_slot_i        (rd_slot),
+      .wr_col_ready_i   (wr_col_ready),
+      .wr_col_top_i     (wr_col_top),
+      .wr_col_over_i    (wr_col_over),
+      .wr_row_ready_i   (wr_row_ready),
+      .wr_row_top_i     (wr_row_top),
+      .wr_row_over_i    (wr_row_over),
+      .wr_row_act_i     (wr_row_act),
+      .wr_other_hit_i   (wr_other_hit),
+      .wr_addr_i        (wr_addr),
+      .wr_slot_i        (wr_slot),
+      .fresh_act_i      (fresh_act),
+      .fresh_addr_i     (fresh_addr),
+      .fresh_idx_i      (fresh_idx),
+      .fresh_hit_i      (fresh_hit),
+      .fresh_hit_idx_i  (fresh_hit_idx),
+      .rank_cmd_i       (rank_cmd),
+      .rank_level_i     (rank_level),
+      .act_forced_i     (act_forced),
+      .col_forced_i     (col_forced),
+      .faw_room_i       (faw_room),
+      .faw_room_ahead_i (faw_room_ahead),
+      .row_side_i       (row_side),
+      .col_pick_o       (col_pick),
+      .col_slot_o       (col_slot),
+      .row_pick_o       (row_pick)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

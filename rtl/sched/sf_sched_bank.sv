@@ -1,8 +1,9 @@
 // Bank, bank-group and rank state of one group: open rows and the timing counters.
 // Every counter holds the cycles left before its command may be picked and is loaded from
 // the registered picks, so a pick made in cycle p lands in the counters at the end of p+1.
-// The outputs qualify each bank for the next cycle; the pick stage covers the two picks
-// that the counters have not seen yet.
+// Stage 1 takes each bank's readiness for two cycles ahead, when level 2 of the pick uses it,
+// and the enqueue-stage shortcuts take it for the next cycle. The pick covers the picks that
+// the counters have not seen yet.
 `include "sf_assert.svh"
 
 module sf_sched_bank
@@ -40,11 +41,17 @@ module sf_sched_bank
     output logic [NumFlatBanks-1:0][RowWidth-1:0] bank_row_d_o,
     output logic [NumFlatBanks-1:0]               close_o,
 
-    // Readiness for the next cycle
+    // Readiness two cycles ahead for stage 1, and for the next cycle
     output logic [NumFlatBanks-1:0] col_ok_rd_o,
     output logic [NumFlatBanks-1:0] col_ok_wr_o,
     output logic [NumFlatBanks-1:0] act_ok_o,
     output logic [NumFlatBanks-1:0] pre_ok_o,
+    output logic [NumFlatBanks-1:0] col_ok_rd_next_o,
+    output logic [NumFlatBanks-1:0] act_ok_next_o,
+
+    // Forced-close blocks per bank, for level 2 of the pick
+    output logic [NumFlatBanks-1:0] act_forced_o,
+    output logic [NumFlatBanks-1:0] col_forced_o,
 
     // Rank summaries for the rank controller
     output logic [MaxRanks-1:0]               all_closed_o,
@@ -57,6 +64,7 @@ module sf_sched_bank
     output logic [MaxRanks-1:0]               ref_ok_o,
     output logic [MaxRanks-1:0]               exit_ok_o,
     output logic [MaxRanks-1:0][         2:0] faw_room_o,
+    output logic [MaxRanks-1:0][         2:0] faw_room_ahead_o,
 
     // Recovery PREab of a retry
     output logic [MaxRanks-1:0] close_ok_o
@@ -415,58 +423,88 @@ module sf_sched_bank
   end
 
   logic [MaxRanks-1:0][2:0] faw_room;
+  logic [MaxRanks-1:0][2:0] faw_room_ahead;
 
   always_comb begin
-    faw_room = '0;
+    faw_room       = '0;
+    faw_room_ahead = '0;
     for (int unsigned r = 0; r < Ranks; r++) begin
       logic [2:0] room;
-      room = '0;
+      logic [2:0] room_ahead;
+      room       = '0;
+      room_ahead = '0;
       for (int unsigned s = 0; s < FawSlots; s++) begin
-        room = room + 3'(faw_q[r][s] <= cnt_t'(1));
+        room       = room + 3'(faw_q[r][s] <= cnt_t'(1));
+        room_ahead = room_ahead + 3'(faw_q[r][s] <= cnt_t'(2));
       end
-      faw_room[r] = room;
+      faw_room[r]       = room;
+      faw_room_ahead[r] = room_ahead;
     end
   end
 
-  // The hazard state of stage 2 takes the room that its next candidates were qualified with
-  assign faw_room_o = faw_room;
+  assign faw_room_o       = faw_room;
+  assign faw_room_ahead_o = faw_room_ahead;
 
   // ---------------------------------------------------------------------------
   // Readiness
   // ---------------------------------------------------------------------------
 
+  // A counter at most `ahead` allows its command `ahead` cycles on
   for (genvar b = 0; b < HeldBanks; b++) begin : g_ready
     localparam int unsigned R = unsigned'(b) >> (BgWidth + BankWidth);
     localparam int unsigned RG = unsigned'(b) >> BankWidth;
     localparam int unsigned G = (unsigned'(b) >> BankWidth) % MaxBankGroups;
     localparam int unsigned K = unsigned'(b) % MaxBanks;
-    logic rank_ok;
-    logic cas_free;
-    assign rank_ok = rank_active_i[R] && any_rank_q[R] <= cnt_t'(1);
+    logic [1:0] rank_ok;
+    logic       cas_free;
+    logic       act_free;
+    logic [1:0] col_rd;
+    logic [1:0] act;
+
+    // Write and PRE readiness are needed two cycles ahead only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [1:0] col_wr;
+    logic [1:0] pre;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // A row that has not had its first column command yet gets it past a forced close. At
     // raa_mmt 1 or hot_threshold 1 the ACT itself makes the RFM urgent, and closing the row
     // unused would send the same ACT and RFM again forever.
     assign cas_free = (!blk_cas_rank_i[R] && !blk_cas_sb_i[R][K]) || unused_row_q[b];
+    assign act_free = !blk_act_rank_i[R] && !blk_act_sb_i[R][K];
 
-    assign col_ok_rd_o[b] = rank_ok && cas_free
-                         && cas_cnt_q[b] <= cnt_t'(1)
-                         && cas_rd_bg_q[RG] <= cnt_t'(1) && cas_rd_rank_q[R] <= cnt_t'(1);
-    assign col_ok_wr_o[b] = rank_ok && cas_free
-                         && cas_cnt_q[b] <= cnt_t'(1)
-                         && cas_wr_bg_q[RG] <= cnt_t'(1) && cas_wr_rank_q[R] <= cnt_t'(1);
-    assign act_ok_o[b]    = rank_ok && !blk_act_rank_i[R] && !blk_act_sb_i[R][K] && !act_block_i[R][G][K]
-                         && !ap_pending_q[b] && act_cnt_q[b] <= cnt_t'(1)
-                         && act_bg_q[RG] <= cnt_t'(1) && act_rank_q[R] <= cnt_t'(1)
-                         && faw_room[R] != '0;
-    assign pre_ok_o[b] = rank_ok && pre_cnt_q[b] <= cnt_t'(1) && pre_rank_q[R] <= cnt_t'(1);
+    for (genvar a = 0; a < 2; a++) begin : g_ahead
+      localparam cnt_t Ahead = cnt_t'(a + 1);
+      assign rank_ok[a] = rank_active_i[R] && any_rank_q[R] <= Ahead;
+      assign col_rd[a] = rank_ok[a] && cas_free && cas_cnt_q[b] <= Ahead
+                      && cas_rd_bg_q[RG] <= Ahead && cas_rd_rank_q[R] <= Ahead;
+      assign col_wr[a] = rank_ok[a] && cas_free && cas_cnt_q[b] <= Ahead
+                      && cas_wr_bg_q[RG] <= Ahead && cas_wr_rank_q[R] <= Ahead;
+      assign act[a] = rank_ok[a] && act_free && !act_block_i[R][G][K] && !ap_pending_q[b]
+                   && act_cnt_q[b] <= Ahead && act_bg_q[RG] <= Ahead && act_rank_q[R] <= Ahead
+                   && (a == 0 ? faw_room[R] : faw_room_ahead[R]) != '0;
+      assign pre[a] = rank_ok[a] && pre_cnt_q[b] <= Ahead && pre_rank_q[R] <= Ahead;
+    end
+
+    assign col_ok_rd_o[b]      = col_rd[1];
+    assign col_ok_wr_o[b]      = col_wr[1];
+    assign act_ok_o[b]         = act[1];
+    assign pre_ok_o[b]         = pre[1];
+    assign col_ok_rd_next_o[b] = col_rd[0];
+    assign act_ok_next_o[b]    = act[0];
+    assign act_forced_o[b]     = !act_free;
+    assign col_forced_o[b]     = !cas_free;
   end
 
   for (genvar b = HeldBanks; b < NumFlatBanks; b++) begin : g_not_held
-    assign col_ok_rd_o[b] = 1'b0;
-    assign col_ok_wr_o[b] = 1'b0;
-    assign act_ok_o[b]    = 1'b0;
-    assign pre_ok_o[b]    = 1'b0;
+    assign col_ok_rd_o[b]      = 1'b0;
+    assign col_ok_wr_o[b]      = 1'b0;
+    assign act_ok_o[b]         = 1'b0;
+    assign pre_ok_o[b]         = 1'b0;
+    assign col_ok_rd_next_o[b] = 1'b0;
+    assign act_ok_next_o[b]    = 1'b0;
+    assign act_forced_o[b]     = 1'b1;
+    assign col_forced_o[b]     = 1'b1;
   end
 
   // Rank summaries

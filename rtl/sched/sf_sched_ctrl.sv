@@ -127,20 +127,22 @@ module sf_sched_ctrl
   // Pick enable and quiesce
   // ---------------------------------------------------------------------------
 
-  logic stall_q;
-  logic quiesce_ack_q;
-  logic join_awake;
+  logic [1:0] stall_q;
+  logic       quiesce_ack_q;
+  logic       join_awake;
 
-  // Skip one cycle after a retry event so that stage 1 reflects the returned entries
+  // Skip two cycles after a retry event. Stage 1 sees the closed banks and the returned entries
+  // in the first, and level 1 passes them on in the second. A column winner that level 1
+  // registered before the recovery close could otherwise go to a closed bank.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_q <= 1'b1;
+      stall_q <= '1;
     end else begin
-      stall_q <= pick_stop_i || banks_closed_i || requeue_i;
+      stall_q <= {stall_q[0], pick_stop_i || banks_closed_i || requeue_i};
     end
   end
 
-  assign pick_enable_o = running_i && !pick_stop_i && !stall_q && !quiesce_ack_q;
+  assign pick_enable_o = running_i && !pick_stop_i && stall_q == '0 && !quiesce_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,7 +171,7 @@ module sf_sched_ctrl
       .pop_cfg_i      (pop_cfg_i),
       .join_refresh_i (join_refresh_i),
       .quiesced_i     (quiesce_ack_q),
-      .send_ok_i      (!pick_stop_i && !stall_q),
+      .send_ok_i      (!pick_stop_i && stall_q == '0),
       .row_valid_i    (row_q_i.valid),
       .self_refresh_i (rank_self_refresh_o),
       .rank_active_i  (rank_active_o),

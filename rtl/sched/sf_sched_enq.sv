@@ -1,7 +1,8 @@
 // Enqueue stage of one group. Accepted host reads, host writes and maintenance reads wait here
 // one cycle while the write queue finds the youngest queued write to their line, which becomes
 // their blocker, and then enter their queue side together with any write-back of that cycle.
-// A host read to an idle, closed bank also offers its ACT to stage 2 from here.
+// A host read to an idle bank offers its ACT to stage 2 from here when the bank is closed, or
+// itself as a fresh row hit when it hits the open row.
 `include "sf_assert.svh"
 
 module sf_sched_enq
@@ -54,6 +55,7 @@ module sf_sched_enq
     input logic [NumFlatBanks-1:0]               bank_open_d_i,
     input logic [NumFlatBanks-1:0][RowWidth-1:0] bank_row_d_i,
     input logic [NumFlatBanks-1:0]               act_ok_i,
+    input logic [NumFlatBanks-1:0]               col_ok_rd_i,
     input logic                                  rd_bank_idle_i,
     input logic                                  read_open_i,
 
@@ -73,6 +75,10 @@ module sf_sched_enq
     output logic                          fresh_act_o,
     output dram_addr_t                    fresh_addr_o,
     output logic       [SideIdxWidth-1:0] fresh_idx_o,
+
+    // Fresh row hit, offered to the column slot one cycle before its entry reaches level 2
+    output logic                    fresh_hit_o,
+    output logic [SideIdxWidth-1:0] fresh_hit_idx_o,
 
     // Ranks with a request in the stage, or in the stage one cycle ago
     output logic [MaxRanks-1:0] rank_busy_o,
@@ -274,9 +280,9 @@ module sf_sched_enq
   // ACT from the enqueue stage
   // ---------------------------------------------------------------------------
 
-  // A host read to an idle, closed bank may be activated from the enqueue stage, two cycles
-  // before its entry reaches stage 2. Its bank readiness is taken at acceptance, so it has the
-  // age of a stage-1 result and the pick filters it against the unseen picks as usual.
+  // A host read to an idle, closed bank may be activated from the enqueue stage, three cycles
+  // before its entry reaches level 2. Its bank readiness for the next cycle is taken at
+  // acceptance, so the pick holds it back only against the picks of the last two cycles.
   logic enq_rd_act_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,6 +299,51 @@ module sf_sched_enq
   )] && read_open_i;
   assign fresh_addr_o = enq_rd_q.addr;
   assign fresh_idx_o = SideIdxWidth'(enq_rd_q.idx);
+
+  // ---------------------------------------------------------------------------
+  // Fresh row hit
+  // ---------------------------------------------------------------------------
+
+  // A host read that hits the open row of a bank holding no other read entry, with no blocker,
+  // goes to level 2 in the cycle after next. The bank check looks at the entries' valid bits,
+  // which already hold the read of the last enqueue stage, so a miss one cycle ahead of it in
+  // the same bank keeps it out. The open rows are the same that stage 1 sees in the next cycle.
+  // Its column readiness is taken in the next cycle, when its entry exists.
+  typedef struct packed {
+    logic                     valid;
+    logic [EntryIdxWidth-1:0] idx;
+    logic [FlatBankWidth-1:0] bank;
+  } fresh_hit_t;
+
+  fresh_hit_t                     fresh_hit_q;
+  logic                           fresh_ready_q;
+  logic       [EntryIdxWidth-1:0] fresh_ready_idx_q;
+  logic                           fresh_hit;
+
+  assign fresh_hit = enq_rd_q.valid && alloc_hit(
+      enq_rd_q.addr
+  ) && !rd_blk.valid && rd_bank_idle_i && !(enq_mnt_q.valid && flat_bank(
+      enq_mnt_q.addr
+  ) == flat_bank(
+      enq_rd_q.addr
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_hit_q       <= '0;
+      fresh_ready_q     <= 1'b0;
+      fresh_ready_idx_q <= '0;
+    end else begin
+      fresh_hit_q.valid <= fresh_hit;
+      fresh_hit_q.idx   <= enq_rd_q.idx;
+      fresh_hit_q.bank  <= flat_bank(enq_rd_q.addr);
+      fresh_ready_q     <= fresh_hit_q.valid && col_ok_rd_i[fresh_hit_q.bank];
+      fresh_ready_idx_q <= fresh_hit_q.idx;
+    end
+  end
+
+  assign fresh_hit_o     = fresh_ready_q;
+  assign fresh_hit_idx_o = SideIdxWidth'(fresh_ready_idx_q);
 
   // ---------------------------------------------------------------------------
   // Ranks with requests on their way into the queue

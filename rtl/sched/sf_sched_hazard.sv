@@ -1,7 +1,8 @@
-// Hazard state of stage 2. Stage 1 sees the bank and rank timing two picks late, so in the cycle
-// of every pick we decode the winner's bank, bank group and rank (and every rank-level command)
-// into registered busy masks per bank and per rank. In the next cycle each candidate looks its own
-// registered bank up in them, so no address of a candidate is compared with a pick in the loop.
+// Hazard state of stage 2. Its candidates were qualified by stage 1 without the last three picks,
+// so in the cycle of every pick we decode the chosen commands by rank, bank group and bank into
+// registered busy masks, and the candidates look their own bank up in them. Three sets are kept:
+// level 2 holds the picks of the last three cycles, level 1 the two before the next level-2 pick
+// that level 1 cannot see yet, and the direct set the last two for commands qualified a cycle late.
 `include "sf_assert.svh"
 
 module sf_sched_hazard
@@ -18,44 +19,33 @@ module sf_sched_hazard
     /* verilator lint_off UNUSEDSIGNAL */
     input timing_cfg_t timing_cfg_i,
 
-    // Picks of this cycle and of the last one, of which the bank fields are used. A power-state
-    // command or a join refresh goes out beside the picks (row_side_i), never with a row pick.
+    // Picks of this cycle as chosen, before a rank command can drop the column pick. A
+    // power-state command or a join refresh goes out beside the picks, never with a row pick.
     input col_pick_t col_i,
     input row_pick_t row_i,
     input row_pick_t row_side_i,
-    input col_pick_t col_q_i,
-    input row_pick_t row_q_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [RdEntries-1:0] rd_pick_i,
-    input logic [WrEntries-1:0] wr_pick_i,
 
-    // Activate room that stage 1 will see in the next cycle
+    // Activate room for the next cycle and for the one after, from this cycle's counters
     input logic [MaxRanks-1:0][2:0] faw_room_i,
+    input logic [MaxRanks-1:0][2:0] faw_room_ahead_i,
 
-    // Candidates, with their registered bank fields
-    /* verilator lint_off UNUSEDSIGNAL */
-    input dram_addr_t [RdEntries-1:0] rd_addr_i,
-    input logic       [RdEntries-1:0] rd_row_act_i,
-    input dram_addr_t [WrEntries-1:0] wr_addr_i,
-    input logic       [WrEntries-1:0] wr_row_act_i,
-    input dram_addr_t                 fresh_addr_i,
-    input phy_row_t   [ MaxRanks-1:0] rank_cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Candidates clear of the picks that stage 1 has not seen
-    output logic [RdEntries-1:0] rd_col_ok_o,
-    output logic [RdEntries-1:0] rd_row_ok_o,
-    output logic [WrEntries-1:0] wr_col_ok_o,
-    output logic [WrEntries-1:0] wr_row_ok_o,
-    output logic                 fresh_ok_o,
-    output logic [ MaxRanks-1:0] rank_ok_o
+    output busy_t                 level2_o,
+    output busy_t                 level1_o,
+    output busy_t                 direct_o,
+    output logic  [RdEntries-1:0] rd_taken_o,
+    output logic  [WrEntries-1:0] wr_taken_o
 );
 
+  localparam int unsigned Gaps = 3;
+  localparam int unsigned RdSelWidth = $clog2(RdEntries);
+  localparam int unsigned WrSelWidth = $clog2(WrEntries);
+
   // ---------------------------------------------------------------------------
-  // Spacings against the next cycle (gap 1) and the one after (gap 2)
+  // Spacings against gaps of one to three cycles
   // ---------------------------------------------------------------------------
 
-  // Column spacing from a pick to a candidate side: other rank, other bank group, same bank group
+  // Column spacing from a pick to a candidate side: same bank group, other bank group, other rank
   function automatic logic [2:0] cas_spacing(input logic prev_write, input logic cand_write,
                                              input cnt_t gap);
     cnt_t same_bg;
@@ -81,41 +71,30 @@ module sf_sched_hazard
     return {other_rank > gap, other_bg > gap, same_bg > gap};
   endfunction
 
-  // Per candidate side and gap, indexed [side][gap - 1], for a read pick and a write pick
-  logic [1:0][1:0][2:0] cas_after_rd;
-  logic [1:0][1:0][2:0] cas_after_wr;
-  logic [1:0]           rrd_l_gap;
-  logic [1:0]           rrd_s_gap;
-  logic [1:0]           ppd_gap;
+  // Indexed [side][gap - 1]
+  logic [     1:0][Gaps-1:0][2:0] cas_after_rd;
+  logic [     1:0][Gaps-1:0][2:0] cas_after_wr;
+  logic [Gaps-1:0]                rrd_l_gap;
+  logic [Gaps-1:0]                rrd_s_gap;
+  logic [Gaps-1:0]                ppd_gap;
 
   for (genvar s = 0; s < 2; s++) begin : g_side
-    for (genvar g = 0; g < 2; g++) begin : g_gap
+    for (genvar g = 0; g < Gaps; g++) begin : g_gap
       assign cas_after_rd[s][g] = cas_spacing(1'b0, s == 1, cnt_t'(g + 1));
       assign cas_after_wr[s][g] = cas_spacing(1'b1, s == 1, cnt_t'(g + 1));
     end
   end
 
-  for (genvar g = 0; g < 2; g++) begin : g_row_gap
+  for (genvar g = 0; g < Gaps; g++) begin : g_row_gap
     assign rrd_l_gap[g] = cnt_t'(timing_cfg_i.rrd_l) > cnt_t'(g + 1);
     assign rrd_s_gap[g] = cnt_t'(timing_cfg_i.rrd_s) > cnt_t'(g + 1);
     assign ppd_gap[g]   = cnt_t'(timing_cfg_i.ppd) > cnt_t'(g + 1);
   end
 
   // ---------------------------------------------------------------------------
-  // Decode of one pick pair into bank and rank masks
+  // Decode of one pick pair
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic [1:0][NumFlatBanks-1:0]      col;    // column candidates of the read and write side
-    logic [NumFlatBanks-1:0]           act;
-    logic [NumFlatBanks-1:0]           pre;
-    logic [MaxRanks-1:0]               level;  // rank-level row command sent to the rank
-    logic [MaxRanks-1:0]               any;    // any command to the rank
-    logic [MaxRanks-1:0][MaxBanks-1:0] index;  // any command to the rank and bank index
-    logic [MaxRanks-1:0]               ppd;    // PRE spacing still running in the rank
-  } busy_t;
-
-  // The decode reads the bank fields of the records
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic busy_t decode(input col_pick_t col, input row_pick_t prev, input int gap);
     busy_t            busy;
@@ -131,7 +110,7 @@ module sf_sched_hazard
     level = row_is_rank_level(prev.cmd.op);
     sb    = row_is_same_bank(prev.cmd.op);
     act   = prev.valid && prev.cmd.op == ROW_ACT;
-    pre = prev.valid && prev.cmd.op inside {ROW_PRE, ROW_PRESB, ROW_PREAB};
+    pre   = prev.valid && prev.cmd.op inside {ROW_PRE, ROW_PRESB, ROW_PREAB};
     for (int unsigned s = 0; s < 2; s++) begin
       cas[s] = col.write ? cas_after_wr[s][gap-1] : cas_after_rd[s][gap-1];
     end
@@ -144,6 +123,9 @@ module sf_sched_hazard
       busy.level[r] = row_rank && level;
       busy.any[r] = col_rank || row_rank;
       busy.ppd[r] = row_rank && pre && ppd_gap[gap-1];
+      for (int unsigned s = 0; s < 2; s++) begin
+        busy.switch_rank[s][r] = col_v && !col_rank && cas[s][2];
+      end
       for (int unsigned k = 0; k < MaxBanks; k++) begin
         busy.index[r][k] = (col_rank && col.addr.bank == BankWidth'(k))
                         || (row_rank && prev.cmd.bank == BankWidth'(k));
@@ -164,7 +146,7 @@ module sf_sched_hazard
           covered  = row_rank && level && (!sb || prev.cmd.bank == BankWidth'(k));
           for (int unsigned s = 0; s < 2; s++) begin
             busy.col[s][b] = (col_bank && col.ap) || row_bank || covered
-                          || (col_v && (col_rank ? (col_bg ? cas[s][0] : cas[s][1]) : cas[s][2]));
+                          || (col_rank && (col_bg ? cas[s][0] : cas[s][1]));
           end
           busy.act[b] = col_bank || row_bank || (row_rank && level)
                      || (row_rank && act && (row_bg ? rrd_l_gap[gap-1] : rrd_s_gap[gap-1]));
@@ -177,97 +159,101 @@ module sf_sched_hazard
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // Registered state
+  // The three sets
   // ---------------------------------------------------------------------------
 
-  // The pick of this cycle is one cycle ahead of the next candidates, the last one two
-  busy_t busy_now;
-  busy_t busy_last;
-  busy_t busy_d;
-  busy_t busy_q;
+  col_pick_t col_last_q;
+  row_pick_t row_last_q;
+  busy_t     now_gap1;
+  busy_t     now_gap2;
+  busy_t     last_gap2;
+  busy_t     last_gap3;
+  busy_t     level2_d;
+  busy_t     level1_d;
+  busy_t     direct_d;
+  busy_t     level2_q;
+  busy_t     level1_q;
+  busy_t     direct_q;
 
-  assign busy_now  = decode(col_i, row_i, 1) | decode('0, row_side_i, 1);
-  assign busy_last = decode(col_q_i, row_q_i, 2);
+  assign now_gap1  = decode(col_i, row_i, 1) | decode('0, row_side_i, 1);
+  assign now_gap2  = decode(col_i, row_i, 2) | decode('0, row_side_i, 2);
+  assign last_gap2 = decode(col_last_q, row_last_q, 2);
+  assign last_gap3 = decode(col_last_q, row_last_q, 3);
 
-  // ACTs in flight against the window room that stage 1 will see
+  // ACTs of this cycle and the last one against the room the counters give. The room for the
+  // cycle after next serves level 1, which looks its masks up one cycle ahead of the pick.
   logic [MaxRanks-1:0] faw_full;
+  logic [MaxRanks-1:0] faw_full_ahead;
+
   always_comb begin
     for (int unsigned r = 0; r < MaxRanks; r++) begin
       logic [2:0] flight;
       flight = 3'(row_i.valid && row_i.cmd.op == ROW_ACT && row_i.cmd.rank == RankWidth'(r))
-             + 3'(row_q_i.valid && row_q_i.cmd.op == ROW_ACT && row_q_i.cmd.rank == RankWidth'(r));
+             + 3'(row_last_q.valid && row_last_q.cmd.op == ROW_ACT
+                  && row_last_q.cmd.rank == RankWidth'(r));
       faw_full[r] = faw_room_i[r] <= flight;
+      faw_full_ahead[r] = faw_room_ahead_i[r] <= flight;
     end
   end
 
   always_comb begin
-    busy_d = busy_now | busy_last;
+    level2_d = now_gap1 | level1_q;
+    level1_d = now_gap2 | last_gap3;
+    direct_d = now_gap1 | last_gap2;
     for (int unsigned b = 0; b < NumFlatBanks; b++) begin
-      busy_d.act[b] = busy_d.act[b] || faw_full[b>>(BgWidth+BankWidth)];
+      level2_d.act[b] = level2_d.act[b] || faw_full[b>>(BgWidth+BankWidth)];
+      direct_d.act[b] = direct_d.act[b] || faw_full[b>>(BgWidth+BankWidth)];
+      level1_d.act[b] = level1_d.act[b] || faw_full_ahead[b>>(BgWidth+BankWidth)];
     end
   end
 
-  // The same entry stays out for the two cycles until stage 1 sees it issued
-  logic [RdEntries-1:0] rd_pick_q;
-  logic [WrEntries-1:0] wr_pick_q;
-  logic [RdEntries-1:0] rd_taken_q;
-  logic [WrEntries-1:0] wr_taken_q;
+  // Entries the column slot took in this cycle and the last, left out by level 1
+  logic [RdEntries-1:0] rd_taken_d;
+  logic [WrEntries-1:0] wr_taken_d;
+
+  always_comb begin
+    rd_taken_d = '0;
+    wr_taken_d = '0;
+    if (col_i.valid && !col_i.write) begin
+      rd_taken_d[col_i.idx[RdSelWidth-1:0]] = 1'b1;
+    end
+    if (col_last_q.valid && !col_last_q.write) begin
+      rd_taken_d[col_last_q.idx[RdSelWidth-1:0]] = 1'b1;
+    end
+    if (col_i.valid && col_i.write) begin
+      wr_taken_d[col_i.idx[WrSelWidth-1:0]] = 1'b1;
+    end
+    if (col_last_q.valid && col_last_q.write) begin
+      wr_taken_d[col_last_q.idx[WrSelWidth-1:0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q     <= '0;
-      rd_pick_q  <= '0;
-      wr_pick_q  <= '0;
-      rd_taken_q <= '0;
-      wr_taken_q <= '0;
+      col_last_q <= '0;
+      row_last_q <= '0;
+      level2_q   <= '0;
+      level1_q   <= '0;
+      direct_q   <= '0;
+      rd_taken_o <= '0;
+      wr_taken_o <= '0;
     end else begin
-      busy_q     <= busy_d;
-      rd_pick_q  <= rd_pick_i;
-      wr_pick_q  <= wr_pick_i;
-      rd_taken_q <= rd_pick_i | rd_pick_q;
-      wr_taken_q <= wr_pick_i | wr_pick_q;
+      col_last_q <= col_i;
+      row_last_q <= row_side_i.valid ? row_side_i : row_i;
+      level2_q   <= level2_d;
+      level1_q   <= level1_d;
+      direct_q   <= direct_d;
+      rd_taken_o <= rd_taken_d;
+      wr_taken_o <= wr_taken_d;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Lookups by the candidates' own bank
-  // ---------------------------------------------------------------------------
+  assign level2_o = level2_q;
+  assign level1_o = level1_q;
+  assign direct_o = direct_q;
 
-
-  // A PRE also looks up the PPD spacing of its rank, which the bank masks leave out
-  for (genvar e = 0; e < RdEntries; e++) begin : g_rd_ok
-    logic [FlatBankWidth-1:0] bank;
-    logic                     pre_busy;
-    assign bank           = flat_bank(rd_addr_i[e]);
-    assign pre_busy       = busy_q.pre[bank] || busy_q.ppd[bank[FlatBankWidth-1-:RankWidth]];
-    assign rd_col_ok_o[e] = !busy_q.col[0][bank] && !rd_taken_q[e];
-    assign rd_row_ok_o[e] = !(rd_row_act_i[e] ? busy_q.act[bank] : pre_busy);
-  end
-
-  for (genvar e = 0; e < WrEntries; e++) begin : g_wr_ok
-    logic [FlatBankWidth-1:0] bank;
-    logic                     pre_busy;
-    assign bank           = flat_bank(wr_addr_i[e]);
-    assign pre_busy       = busy_q.pre[bank] || busy_q.ppd[bank[FlatBankWidth-1-:RankWidth]];
-    assign wr_col_ok_o[e] = !busy_q.col[1][bank] && !wr_taken_q[e];
-    assign wr_row_ok_o[e] = !(wr_row_act_i[e] ? busy_q.act[bank] : pre_busy);
-  end
-
-  assign fresh_ok_o = !busy_q.act[flat_bank(fresh_addr_i)];
-
-  // A rank-level command waits for every unseen command to its rank, or to its bank index
-  for (genvar r = 0; r < MaxRanks; r++) begin : g_rank_ok
-    logic sb;
-    logic pre;
-    assign sb = row_is_same_bank(rank_cmd_i[r].op);
-    assign pre = rank_cmd_i[r].op inside {ROW_PRESB, ROW_PREAB};
-    assign rank_ok_o[r] = !(busy_q.level[r] || (sb ? busy_q.index[r][rank_cmd_i[r].bank]
-                                                   : busy_q.any[r]) || (pre && busy_q.ppd[r]));
-  end
-
-  `SF_ASSERT(RdPickOneHot, $onehot0(rd_pick_i), clk_i, rst_ni)
-  `SF_ASSERT(WrPickOneHot, $onehot0(wr_pick_i), clk_i, rst_ni)
-  `SF_ASSERT_NEVER(PickBothSides, |rd_pick_i && |wr_pick_i, clk_i, rst_ni)
+  // Every pick held by the direct set is also held by the level-2 set
+  `SF_ASSERT(DirectInLevel2, (direct_q.act & ~level2_q.act) == '0, clk_i, rst_ni)
   `SF_ASSERT_NEVER(SideBesidePick, row_side_i.valid && row_i.valid, clk_i, rst_ni)
   `SF_ASSERT_NEVER(SideBankLevel, row_side_i.valid && row_side_i.cmd.op inside {ROW_ACT, ROW_PRE},
                    clk_i, rst_ni)

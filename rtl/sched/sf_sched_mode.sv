@@ -57,7 +57,14 @@ module sf_sched_mode
 
     output logic                 write_mode_o,
     output logic                 read_hold_o,
-    output logic [WrEntries-1:0] wr_open_o
+    output logic [WrEntries-1:0] wr_open_o,
+
+    // For level 2 of the pick: host writes of the batch still open, and for level 1 the mode,
+    // the batch and the host writes it counts as they stand in the next cycle
+    output logic                 host_open_o,
+    output logic                 write_mode_next_o,
+    output logic [WrEntries-1:0] wr_open_next_o,
+    output logic [WrEntries-1:0] wr_counted_next_o
 );
 
   // ---------------------------------------------------------------------------
@@ -266,6 +273,13 @@ module sf_sched_mode
   end
 
   assign write_mode_o = write_mode_q;
+  assign host_open_o = !write_mode_q || host_open;
+
+  // Level 1 takes the host count as not yet exhausted. Level 2 drops the counted writes once
+  // the batch has sent its host writes, which the pick between the two levels may complete.
+  assign write_mode_next_o = write_mode_q ^ switch_mode;
+  assign wr_open_next_o = write_mode_next_o ? batch_mask_d | wr_returned_d : '1;
+  assign wr_counted_next_o = ~maint_part & ~wr_returned_d;
 
   logic unused;
   assign unused = ^{issue_wr_idx_i, requeue_wr_idx_i, wb_alloc_idx_i};

@@ -81,6 +81,41 @@ package sf_sched_pkg;
     phy_row_t                cmd;
   } row_pick_t;
 
+  // Group winners registered by level 1 of stage 2, one per rank and bank group
+  typedef struct packed {
+    logic                    valid;
+    logic [SideIdxWidth-1:0] idx;
+    logic [BankWidth-1:0]    bank;
+    logic                    top;
+    logic                    over;
+    logic                    other_hit;
+    logic                    counted;
+  } col_win_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [SideIdxWidth-1:0] idx;
+    logic [BankWidth-1:0]    bank;
+    logic                    top;
+    logic                    over;
+    logic                    act;
+    logic                    counted;
+  } row_win_t;
+
+  // Busy masks of stage 2 against the picks its candidates have not seen. The column masks hold
+  // the spacings within a rank, and the rank-switch spacing (RTR, RTW to another rank) is kept
+  // per rank apart from them.
+  typedef struct packed {
+    logic [1:0][NumFlatBanks-1:0]      col;
+    logic [1:0][MaxRanks-1:0]          switch_rank;
+    logic [NumFlatBanks-1:0]           act;
+    logic [NumFlatBanks-1:0]           pre;
+    logic [MaxRanks-1:0]               level;
+    logic [MaxRanks-1:0]               any;
+    logic [MaxRanks-1:0][MaxBanks-1:0] index;
+    logic [MaxRanks-1:0]               ppd;
+  } busy_t;
+
   // Helpers take whole records and read a few fields of them
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FlatBankWidth-1:0] flat_bank(input dram_addr_t addr);

@@ -65,6 +65,7 @@ module sf_sched_queue
     // Stage 1 results
     output logic [N-1:0] col_ready_o,
     output logic [N-1:0] col_top_o,
+    output logic [N-1:0] col_over_o,
     output logic [N-1:0] row_ready_o,
     output logic [N-1:0] row_top_o,
     output logic [N-1:0] row_over_o,
@@ -251,16 +252,16 @@ module sf_sched_queue
   // Stage 1: candidate per bank, then timing
   // ---------------------------------------------------------------------------
 
-  logic [           N-1:0]                 pend;
-  logic [           N-1:0]                 elig;
-  logic [           N-1:0]                 hit_elig;
-  logic [           N-1:0]                 hit_pend;
-  logic [           N-1:0]                 over;
-  logic [           N-1:0]                 col_ready_d;
-  logic [           N-1:0]                 row_ready_d;
-  logic [           N-1:0]                 row_act_d;
-  logic [           N-1:0]                 other_hit_d;
-  logic [           N-1:0][ClassWidth-1:0] age_class;
+  logic [N-1:0]                 pend;
+  logic [N-1:0]                 elig;
+  logic [N-1:0]                 hit_elig;
+  logic [N-1:0]                 hit_pend;
+  logic [N-1:0]                 over;
+  logic [N-1:0]                 col_ready_d;
+  logic [N-1:0]                 row_ready_d;
+  logic [N-1:0]                 row_act_d;
+  logic [N-1:0]                 other_hit_d;
+  logic [N-1:0][ClassWidth-1:0] age_class;
 
   assign pend     = valid_q & ~issued_q;
   assign elig     = pend & (~blk_valid_q | blk_issued_q) & batch_open_i;
@@ -354,10 +355,10 @@ module sf_sched_queue
     assign aged_over_scrub[e] = bank_scrub && !bank_walk && first && !maint[e];
     assign walk_over_aged[e]  = bank_aged && first && walk[e];
 
-    assign col_ready_d[e] = cand_col && col_ok_i[bank[e]];
-    assign row_act_d[e]   = !open;
-    assign row_ready_d[e] = cand_row && (open ? pre_ok_i[bank[e]] : act_ok_i[bank[e]]);
-    assign other_hit_d[e] = |(hit_pend & same_bank[e]);
+    assign col_ready_d[e]     = cand_col && col_ok_i[bank[e]];
+    assign row_act_d[e]       = !open;
+    assign row_ready_d[e]     = cand_row && (open ? pre_ok_i[bank[e]] : act_ok_i[bank[e]]);
+    assign other_hit_d[e]     = |(hit_pend & same_bank[e]);
 
     // Age class: by source above the cap, else the log2 of the age
     always_comb begin
@@ -402,6 +403,9 @@ module sf_sched_queue
   logic [N-1:0] row_top_d;
   assign row_top_d = top_class(row_ready_d, age_class);
 
+  logic [N-1:0] col_top_d;
+  assign col_top_d = top_class(col_ready_d, age_class);
+
   logic [MaxRanks-1:0] rank_busy_d;
 
   // One OR reduction per rank, so no chain runs through the entries
@@ -417,6 +421,7 @@ module sf_sched_queue
     if (!rst_ni) begin
       col_ready_o  <= '0;
       col_top_o    <= '0;
+      col_over_o   <= '0;
       row_ready_o  <= '0;
       row_top_o    <= '0;
       row_over_o   <= '0;
@@ -430,7 +435,8 @@ module sf_sched_queue
       rank_busy_o  <= '0;
     end else begin
       col_ready_o  <= col_ready_d;
-      col_top_o    <= top_class(col_ready_d, age_class);
+      col_top_o    <= col_top_d;
+      col_over_o   <= col_top_d & over;
       row_ready_o  <= row_ready_d;
       row_top_o    <= row_top_d;
       row_over_o   <= row_top_d & over;
@@ -445,12 +451,12 @@ module sf_sched_queue
     end
   end
 
-  assign addr_o       = addr_q;
-  assign slot_o       = slot_q;
-  assign valid_o      = valid_q;
-  assign pend_count_o = pend_count_q;
+  assign addr_o        = addr_q;
+  assign slot_o        = slot_q;
+  assign valid_o       = valid_q;
+  assign pend_count_o  = pend_count_q;
   assign maint_count_o = maint_count_q;
-  assign pend_o       = pend;
+  assign pend_o        = pend;
 
   // ---------------------------------------------------------------------------
   // Youngest write to a line

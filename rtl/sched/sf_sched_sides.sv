@@ -69,6 +69,7 @@ module sf_sched_sides
     // Read side
     output logic       [   RdEntries-1:0]                rd_col_ready_o,
     output logic       [   RdEntries-1:0]                rd_col_top_o,
+    output logic       [   RdEntries-1:0]                rd_col_over_o,
     output logic       [   RdEntries-1:0]                rd_row_ready_o,
     output logic       [   RdEntries-1:0]                rd_row_top_o,
     output logic       [   RdEntries-1:0]                rd_row_over_o,
@@ -88,6 +89,7 @@ module sf_sched_sides
     // Write side
     output logic       [   WrEntries-1:0]                wr_col_ready_o,
     output logic       [   WrEntries-1:0]                wr_col_top_o,
+    output logic       [   WrEntries-1:0]                wr_col_over_o,
     output logic       [   WrEntries-1:0]                wr_row_ready_o,
     output logic       [   WrEntries-1:0]                wr_row_top_o,
     output logic       [   WrEntries-1:0]                wr_row_over_o,
@@ -198,6 +200,7 @@ module sf_sched_sides
       .batch_open_i       ('1),
       .col_ready_o        (rd_col_ready_o),
       .col_top_o          (rd_col_top_o),
+      .col_over_o         (rd_col_over_o),
       .row_ready_o        (rd_row_ready_o),
       .row_top_o          (rd_row_top_o),
       .row_over_o         (rd_row_over_o),
@@ -261,6 +264,7 @@ module sf_sched_sides
       .batch_open_i       (wr_open_i),
       .col_ready_o        (wr_col_ready_o),
       .col_top_o          (wr_col_top_o),
+      .col_over_o         (wr_col_over_o),
       .row_ready_o        (wr_row_ready_o),
       .row_top_o          (wr_row_top_o),
       .row_over_o         (wr_row_over_o),
