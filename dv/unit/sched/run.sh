@@ -128,6 +128,23 @@ done
 # host reads. Past SRX it is over the age cap of 2,000, although its age modulo 2^16 is not.
 run wb_wrap_28 +mode=wrap +seed=28 +verilator+seed+28 +cycles=70000 +wrap_hold=65636 +age_cap=2000
 
+# Urgent refresh at the postponement limit behind a stream of fresh row hits (all-bank and same-bank)
+for seed in 48 49; do
+  run "fresh_${seed}" +mode=fresh +seed=${seed} +verilator+seed+${seed} +cycles=20000
+done
+
+# A read to the open row one cycle behind a host or maintenance read that misses in its bank
+run behind_50 +mode=behind +seed=50 +verilator+seed+50 +cycles=10000
+
+# Walk steps and reads past the age cap in rank 1 against a stream of row hits in rank 0
+run switch_51 +mode=switch +seed=51 +verilator+seed+51 +cycles=20000
+
+# Reads and writes to one bank group with short batches and urgent refresh: picks to one bank
+# across a mode turn or a refresh close
+for seed in 52 53; do
+  run "turn_${seed}" +mode=turn +seed=${seed} +verilator+seed+${seed} +cycles=10000
+done
+
 # Throughput: sequential lines, and random closed-page lines per rank count. These keep 20,000
 # cycles, because their figures still move between 10,000 and 20,000.
 run seq_read +mode=seq +seed=21 +verilator+seed+21 +cycles=20000

@@ -76,6 +76,33 @@ module tb_sched
   longint wrap_allowed;
   longint wrap_turn;
   longint wrap_line;
+  // +mode=fresh: one read per cycle to the open row of a bank that holds no other read, so nearly
+  // every read is a fresh row hit, under urgent refresh at the postponement limit
+  bit     fresh;
+  int     fresh_hits;
+  // +mode=behind: a read to the open row one cycle behind a host or maintenance read that misses
+  // in the same bank
+  bit         behind;
+  int         behind_pairs;
+  int         behind_bank;
+  longint     behind_due;
+  bit         behind_second_due;
+  dram_addr_t behind_second;
+  bit         behind_mnt_due;
+  dram_addr_t behind_mnt;
+  // +mode=switch: row hits streaming in rank 0 beside walk steps and a few host reads in rank 1
+  bit     switch_ranks;
+  longint switch_walk_wait;
+  longint switch_host_wait;
+  int     switch_walk_cols;
+  int     switch_cols;
+  int     switch_holds;
+  // +mode=turn: reads and writes to two rows of each bank of one bank group, with short batches
+  // and urgent refresh, so picks to one bank meet a mode turn or a refresh close
+  bit     turn;
+  int     turn_pairs;
+  // Longest wait of a walk read in the switch mode, and of a host read past the age cap
+  localparam int SwitchWaitMax = 256;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -670,6 +697,9 @@ module tb_sched
         end
       end
     end
+    // A column command to the bank of the last one of the other mode, at its minimum spacing
+    if (turn && t == 0 && cyc - t_wr[r][g][k] == longint'(tim.wtr_l) && t_wr[r][g][k] > t_rd[r][g][k]) turn_pairs++;
+    if (turn && t == 1 && cyc - t_rd[r][g][k] == longint'(tim.rtw) && t_rd[r][g][k] > t_wr[r][g][k]) turn_pairs++;
     t_cas[r][g][t] = cyc;
     if (t == 1) t_wr[r][g][k] = cyc;
     else t_rd[r][g][k] = cyc;
@@ -780,6 +810,9 @@ module tb_sched
         end
         rds[s].state   = 1;
         rds[s].data_at = cyc + return_delay;
+        if (switch_ranks && col_cmd.addr.rank == 1 && cyc - rds[s].acc > switch_host_wait) begin
+          switch_host_wait = cyc - rds[s].acc;
+        end
       end
       if (col_cmd.entry.write || col_cmd.entry.maint) fail("RD entry id");
     end else if (col_cmd.op == COL_RD) begin
@@ -790,6 +823,9 @@ module tb_sched
         if (steps[line].blocker >= 0 && wr_state[steps[line].blocker] == 0)
           fail("maintenance RD issued before its blocking write");
         if (col_cmd.kind != steps[line].kind) fail("maintenance RD step kind");
+        if (switch_ranks && steps[line].kind == MNT_REBUILD && cyc - steps[line].acc > switch_walk_wait) begin
+          switch_walk_wait = cyc - steps[line].acc;
+        end
         steps[line].state = 1;
         steps[line].slot  = col_cmd.slot;
         step_of_slot[col_cmd.slot] = line;
@@ -834,6 +870,10 @@ module tb_sched
       slot_of_mnt_wr[int'(col_cmd.entry.idx)] = k;
       mdb_rd_pending = 1'b1;
       mdb_rd_expect  = k;
+    end
+    if (switch_ranks && cyc >= run_cycles / 4) begin
+      switch_cols++;
+      if (col_cmd.maint && col_cmd.kind == MNT_REBUILD) switch_walk_cols++;
     end
     item.due   = cyc + 1 + (col_cmd.entry.write ? alert_window : ca_window);
     item.entry = col_cmd.entry;
@@ -924,6 +964,9 @@ module tb_sched
   task automatic drive_inputs();
     dram_addr_t a;
     int         free_slot;
+    bit         special;
+    bit         special_due;
+    dram_addr_t special_addr;
 
     rd_req_valid      = 1'b0;
     rd_line_now       = -1;
@@ -1065,6 +1108,10 @@ module tb_sched
           collide_writes++;
         end else begin
           a = random_addr();
+          if (turn) begin
+            a.bg  = BgWidth'(3);
+            a.row = RowWidth'($urandom % 2);
+          end
         end
         wr_req_valid       = 1'b1;
         wr_req.addr        = a;
@@ -1114,7 +1161,13 @@ module tb_sched
 
     if (!generating) return;
 
-    if (rd_req_ready && (collide_due || ($urandom % 100) < rd_rate) && (!hold || mix_read_room())) begin
+    // The fresh, behind and switch modes choose their reads themselves
+    special = fresh || behind || switch_ranks;
+    special_due = 1'b0;
+    if (special && rd_req_ready) special_read(special_due, special_addr);
+
+    if (rd_req_ready && (special ? special_due : (collide_due || ($urandom % 100) < rd_rate))
+        && (!hold || mix_read_room())) begin
       free_slot = -1;
       for (int i = 0; i < RrbDepth; i++) begin
         int s;
@@ -1122,7 +1175,9 @@ module tb_sched
         if (!rds[s].busy && free_slot < 0) free_slot = s;
       end
       if (free_slot >= 0) begin
-        if (collide_due) begin
+        if (special) begin
+          a = special_addr;
+        end else if (collide_due) begin
           a = dram_addr_t'(collide_line);
           collisions++;
         end else if (mode == "seq" || mix || aged || wrap) begin
@@ -1130,7 +1185,7 @@ module tb_sched
           seq_pos++;
         end else begin
           a = random_addr();
-          if (onebg) begin
+          if (onebg || turn) begin
             a.bg  = BgWidth'(3);
             a.row = RowWidth'($urandom % 2);
           end
@@ -1164,11 +1219,86 @@ module tb_sched
         offer_step(a, MNT_REBUILD);
         wrap_line = key(a);
       end
+    end else if (behind_mnt_due) begin
+      // The maintenance read of a behind pair, with the host read to follow in the next cycle
+      behind_mnt_due = 1'b0;
+      if (mnt_req_ready && !steps.exists(key(behind_mnt))) begin
+        offer_step(behind_mnt, MNT_SCRUB_PATROL);
+        behind_second_due = 1'b1;
+        behind_pairs++;
+      end
     end else if (mnt_req_ready && mnt_rate > 0 && ($urandom % 100) < mnt_rate) begin
       a = random_addr();
-      if (!steps.exists(key(a))) offer_step(a, mnt_kind_e'($urandom % 3));
+      if (switch_ranks) a.rank = RankWidth'(1);
+      if (!steps.exists(key(a))) offer_step(a, switch_ranks ? MNT_REBUILD : mnt_kind_e'($urandom % 3));
     end
   endtask
+
+  // Reads of the fresh, behind and switch modes
+  task automatic special_read(output bit due, output dram_addr_t a);
+    int g;
+    int k;
+    a   = '0;
+    due = 1'b0;
+    if (fresh) begin
+      // Banks in turn, each on one row, so a read meets its bank idle and open
+      if (($urandom % 100) >= rd_rate) return;
+      a.bg   = BgWidth'(seq_pos % num_bgs);
+      a.bank = BankWidth'((seq_pos / num_bgs) % num_banks);
+      a.row  = RowWidth'(1);
+      a.col  = ColWidth'((seq_pos / (num_bgs * num_banks)) % 128);
+      seq_pos++;
+      due = 1'b1;
+    end else if (switch_ranks) begin
+      // Row hits in rank 0, and one read in 50 to a random bank of rank 1
+      if ((seq_pos % 50) == 49) begin
+        a      = random_addr();
+        a.rank = RankWidth'(1);
+      end else begin
+        a      = seq_addr(seq_pos);
+        a.rank = '0;
+      end
+      seq_pos++;
+      due = 1'b1;
+    end else if (behind_second_due) begin
+      a                 = behind_second;
+      behind_second_due = 1'b0;
+      due               = 1'b1;
+    end else if (cyc >= behind_due && !behind_mnt_due) begin
+      // Every 20 cycles the next bank: a miss, then a hit to its open row one cycle later. A
+      // closed bank gets a read that opens it for its next turn.
+      behind_due = cyc + 20;
+      g = behind_bank % num_bgs;
+      k = (behind_bank / num_bgs) % num_banks;
+      behind_bank++;
+      a.bg   = BgWidth'(g);
+      a.bank = BankWidth'(k);
+      a.col  = ColWidth'($urandom % 128);
+      if (!open_b[0][g][k]) begin
+        a.row = RowWidth'(7);
+        due   = 1'b1;
+      end else begin
+        a.row             = RowWidth'((row_b[0][g][k] + 1) % 64);
+        behind_second     = a;
+        behind_second.row = RowWidth'(row_b[0][g][k]);
+        behind_second.col = ColWidth'($urandom % 128);
+        if (behind_pairs % 2 == 1) begin
+          behind_mnt     = a;
+          behind_mnt_due = 1'b1;
+        end else begin
+          behind_second_due = 1'b1;
+          behind_pairs++;
+          due = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Fresh row hits taken and cycles held for a rank switch, from the pick itself
+  always @(posedge clk) begin
+    if (rst_n && u_sched.u_pick.fresh_hit_take && u_sched.u_pick.col_pick_o.valid) fresh_hits++;
+    if (rst_n && u_sched.u_pick.col_switch_hold) switch_holds++;
+  end
 
   task automatic offer_step(input dram_addr_t a, input mnt_kind_e kind);
     step_t st;
@@ -1636,6 +1766,7 @@ module tb_sched
     real    act_rate;
     real    bound;
     int     age_cap;
+    logic [15:0] old_refi;
 
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
@@ -1686,6 +1817,22 @@ module tb_sched
     wrap_turn = -1;
     wrap_line = -1;
     wrap_late = 1'b0;
+    fresh = mode == "fresh";
+    fresh_hits = 0;
+    behind = mode == "behind";
+    behind_pairs = 0;
+    behind_bank = 0;
+    behind_due = 0;
+    behind_second_due = 1'b0;
+    behind_mnt_due = 1'b0;
+    switch_ranks = mode == "switch";
+    switch_walk_wait = 0;
+    switch_host_wait = 0;
+    switch_walk_cols = 0;
+    switch_cols = 0;
+    switch_holds = 0;
+    turn = mode == "turn";
+    turn_pairs = 0;
     if (!$value$plusargs("wrap_hold=%d", wrap_hold)) wrap_hold = 65636;
     aged_phase_reads = 0;
     aged_phases = 0;
@@ -1783,6 +1930,41 @@ module tb_sched
       rcfg.same_bank    = seed_value % 2;
       rcfg.postpone_max = 4'd1;
       rcfg.pullin_max   = 4'd0;
+    end else if (fresh || turn) begin
+      // Urgent refresh at the postponement limit behind fresh row hits, or behind picks that meet
+      // a mode turn in one bank group
+      set_population(1, 3, 2);
+      random_timing(1'b1);
+      scfg.page_policy  = PAGE_OPEN;
+      old_refi          = tim.refi;
+      tim.refi          = 16'd300;
+      rcfg.same_bank    = seed_value % 2;
+      rcfg.postpone_max = 4'd1;
+      rcfg.pullin_max   = 4'd0;
+      // The fresh mode keeps the normal refresh interval and offers reads in 70% of the cycles,
+      // below what the column slot serves beside the refresh, so banks are idle when reads arrive
+      if (fresh) begin
+        tim.refi = old_refi;
+        rd_rate  = 70;
+      end
+      if (turn) begin
+        scfg.wr_hi_wm  = 7'd6;
+        scfg.wr_lo_wm  = 7'd2;
+        scfg.min_batch = 6'd2;
+        rd_rate        = 40;
+        wr_rate        = 40;
+      end
+    end else if (behind) begin
+      set_population(1, 3, 2);
+      random_timing(1'b1);
+      scfg.page_policy = PAGE_OPEN;
+    end else if (switch_ranks) begin
+      // The walk steps and the host reads of rank 1 must get past the rank-0 stream
+      set_population(2, 3, 2);
+      random_timing(1'b1);
+      scfg.page_policy = PAGE_OPEN;
+      scfg.age_cap     = 12'd128;
+      mnt_rate         = 3;
     end else if (wrap) begin
       // One rank, so the host reads wait out the same self-refresh as the write-back
       set_population(1, 3, 2);
@@ -1975,6 +2157,26 @@ module tb_sched
       if (act_pairs_at_rrd_l == 0 || rd_pairs_at_ccd_l == 0 || closes_near_rd == 0) begin
         fail("the run did not reach ACT pairs at RRD_L, RD pairs at CCD_L and refresh closes behind a RD");
       end
+    end
+    if (fresh) begin
+      $display("RESULT fresh_row_hits=%0d reads=%0d refreshes=%0d", fresh_hits, reads_sent, ref_count[0]);
+      if (fresh_hits < reads_sent / 2) fail("fewer than half of the reads went as fresh row hits");
+    end
+    if (behind) begin
+      $display("RESULT behind_pairs=%0d fresh_row_hits=%0d", behind_pairs, fresh_hits);
+      if (behind_pairs < 100) fail("fewer than 100 reads one cycle behind a miss to their bank");
+    end
+    if (switch_ranks) begin
+      $display("RESULT switch: walk RD wait %0d, rank-1 host read wait %0d, age_cap %0d, walk share %0.3f of %0d column commands, %0d cycles held for a rank switch",
+               switch_walk_wait, switch_host_wait, scfg.age_cap, real'(switch_walk_cols) / real'(switch_cols),
+               switch_cols, switch_holds);
+      if (switch_holds == 0) fail("the column slot never waited for a rank switch");
+      if (switch_walk_wait > SwitchWaitMax) fail("a walk read waited behind the rank-0 stream");
+      if (switch_host_wait > int'(scfg.age_cap) + SwitchWaitMax) fail("an over-age read waited behind the rank-0 stream");
+    end
+    if (turn) begin
+      $display("RESULT turn_pairs=%0d refresh_closes_near_rd=%0d", turn_pairs, closes_near_rd);
+      if (turn_pairs == 0 || closes_near_rd == 0) fail("the run did not reach picks at a mode turn and refresh closes behind a RD");
     end
     if (wrap) begin
       $display("RESULT wrap: write-back held %0d cycles, age %0d (%0d modulo 65536) when read mode may end after %0d RDs, age_cap %0d",
