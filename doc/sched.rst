@@ -18,7 +18,8 @@ Module                  Contents
 ``sf_sched_sides``      both queue sides, entry identifiers to side indices
 ``sf_sched_queue``      one queue side with stage 1 of the pick
 ``sf_sched_mode``       read and write modes, write batches, returned writes
-``sf_sched_pick``       stage 2 of the pick
+``sf_sched_pick``       stage 2 of the pick, its level 2
+``sf_sched_level1``     level 1 of stage 2 for one queue side
 ``sf_sched_hazard``     stage-2 hazard state per bank and rank
 ``sf_sched_bank``       bank and rank timing counters
 ``sf_sched_ctrl``       rank busy, pick enable, quiesce, power and join commands
@@ -131,7 +132,11 @@ another pending hit for the page policy, and for a host write whether it counts
 toward the host writes of the batch. Level 1 leaves out the candidates that the
 busy masks of the picks it knows mark busy (see Timing), the entries that the
 column slot took in the two cycles before, and the writes outside the batch as
-the batch will stand in the next cycle.
+the batch will stand in the next cycle. On the side that will be out of mode in
+the next cycle it keeps only ACT row candidates. The 128 group searches (32
+groups, two slots, two sides) are estimated from the cell counts of the
+present find-first and field selection at about 260,000 cells per scheduler.
+This figure has not been synthesized.
 
 Level 2 looks the bank of each group winner up in the busy masks again, now
 with the pick of the cycle before, and then applies the rules above across the
@@ -143,6 +148,30 @@ the fresh row hit (see Unloaded latency) enter level 2 directly, so their
 latency does not grow, and none of them moves a rotation. Once a winner is
 chosen, its full address and slot are read from its entry by index, outside the
 loop.
+
+While the rank controller closes a rank for an urgent REF or RFM, a
+self-refresh entry or a quiesce, its registered block (per rank, or per bank
+index for a same-bank command) holds back every ACT and every column command
+of that rank at level 2. This covers the queue winners, the ACT from the
+enqueue stage and the fresh row hit alike, so a stream of fresh row hits can't
+keep the PREab or PREsb of the close waiting. The column block spares a row
+whose ACT has not yet had its column command (see Ranks).
+
+A rank switch costs the column slot a cycle (RTR, or RTW to another rank), so
+a stream of column commands to one rank would keep every column winner of the
+other ranks busy for as long as it lasts. Level 2 therefore looks at the walk
+steps and the requests past ``age_cap`` of the top class. When such a column
+winner is held back only by the rank-switch spacing of a pick that stage 1 has
+not seen, the column slot takes no command of a lower class in that cycle. A
+lower-class command could then only be in the rank that the column slot last
+served, so the slot stays empty for one cycle per switch, and the walk step or
+the over-age request goes once the spacing has passed. The host age classes
+below the cap get no such hold, because with two or four ranks it would cost
+a column slot at nearly every change of the oldest class. The hold covers a
+switch spacing of up to four cycles, which stage 1 still passes while the
+other rank is busy. Note that RTR and RTW are 2 at every speed bin of the
+timing table, and a register programmed to five or more cycles makes stage 1
+itself hold the candidate back until the stream pauses.
 
 Compared with a search over all entries in one cycle, three things change.
 Oldest first now holds within a rank and bank group at level 1 and across the
@@ -178,6 +207,18 @@ column candidate of the read side, only in read mode with the read hold clear,
 and not when a maintenance read enters the same bank beside it, because a walk
 read would rank above it in stage 1. A read with a blocker goes the normal way,
 since whether its blocker has issued is known only in stage 1.
+
+The enqueue stage decides the fresh row hit in t+1 from the open rows that
+stage 1 sees in t+2, which already include the picks of t and a recovery
+close of that cycle. The check for other entries of the read side looks at the
+entries themselves, and the host or maintenance read of the enqueue stage of t
+is an entry by then. For example, take a bank open on row 0x100 with nothing
+queued. Read R0 to row 0x200 of that bank is accepted in t-1 and read R1 to
+row 0x100 in t. R1 finds R0 in the bank and goes the normal way, so it can't
+meet R0's PRE in the same cycle. As a second guard, a fresh row hit is
+dropped after the choice when the row slot of the same cycle sends an ACT or
+PRE to its bank, just as a column command is dropped for a rank command of
+its rank.
 
 Both shortcuts are filtered against the picks that their readiness has not
 seen, like any other candidate (see Timing).
@@ -240,14 +281,17 @@ sent beside the pick) into registered busy masks:
 Mask            Size    Set when
 =============== ======= =====================================================
 column, reads   bank    auto-precharge, ACT or PRE to the bank, a rank
-                        command covering it, or a column spacing from the
-                        pick's rank and bank group to a read
+                        command covering it, or a column spacing within
+                        the pick's rank to a read
 column, writes  bank    the same, with the spacing to a write
 ACT             bank    a column command or a row command to the bank, a
                         rank command to its rank, RRD_L to its bank group,
                         RRD_S to its rank, or no four-activate room left
 PRE             bank    a column command or a row command to the bank, a
                         rank command covering it, or PPD to its rank
+rank switch     rank    a column command to another rank, while RTR (or
+                        RTW from a read to a write) is longer than the gap
+                        (per side)
 rank-level      rank    any command to the rank, a rank command, a command
                         to the bank index of a same-bank command, or PPD
 entry           entry   the column slot took the entry (level 1 only)
@@ -290,9 +334,9 @@ allows, since two column commands to one rank and bank group are at least two
 cycles apart at every legal register value (CCD_L, CCD_L_WR, WTR_L and RTW are
 all at least two). A row winner offered again needs no such rule, because a
 row command marks its bank busy in the ACT and PRE masks of all three sets. A
-column command dropped for a rank command still sets the masks, its entry and
-its group, so it only holds its bank, its spacings and its entry back for three
-cycles.
+column command dropped for a rank command, or a fresh row hit dropped for a
+row command to its bank, still sets the masks, its entry and its group, so it
+only holds its bank, its spacings and its entry back for three cycles.
 
 The four-activate room of the level-2 and direct sets comes from the counters
 of the cycle before. For cycle c it is the room that those counters give for
@@ -712,15 +756,23 @@ expected result. Run it with ``dv/unit/sched/run.sh``.
 Results
 =======
 
-Every figure of this section was measured with stage 2 in a single level, and
-none has been run with the two levels yet.
+The bench figures of this section were measured with stage 2 in two levels.
+Where a figure of the single-level pick is kept for comparison, the text says
+so. The top-level figures under Random closed-page lines were measured with the
+single-level pick except for the last column of its seed table, and the step
+figures under Sizing were measured with the single-level pick and are to be
+measured again. With two levels, ``test_read_latency`` measured 28 cycles
+from AR to the first R beat on a row hit and 32 on a closed bank, healthy and
+with a channel killed, as the latency table of the interface specification
+gives.
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 33 fixed seeds with ``+verilator+rand+reset+2``, the last four on a
-second model with the layout's reduced depths. The sparse and throughput runs
-take 20,000 cycles, the random and reduced runs 14,000, the retry,
-``retry_write``, ``collide``, ``late_enable``, ``aged`` and ``onebg`` runs
-10,000 and ``wb_wrap_28`` 70,000.
+and runs 42 fixed seeds with ``+verilator+rand+reset+2``, the last seven on
+two more models with the layout's reduced depths, three of them with one rank
+held. The sparse, ``fresh``, ``switch`` and throughput runs take 20,000
+cycles, the random and reduced runs 14,000, the retry, ``retry_write``,
+``collide``, ``late_enable``, ``aged``, ``onebg``, ``behind`` and ``turn``
+runs 10,000 and ``wb_wrap_28`` 70,000.
 The two ``sparse`` runs send a read every 12 cycles and a write every 25 on
 average to two ranks with a power-down timer of 1 to 6 cycles, so requests
 keep arriving while a rank is on its way into power-down or a pull-in.
@@ -794,7 +846,36 @@ from ``wait_aged_o``). There it failed on its own check, with no write mode
 two cycles after the read phase could end, and write mode came 1,740 cycles
 later, when the stamp difference reached the age cap.
 
-All 33 runs end with zero timing violations and zero scoreboard errors, every
+Five runs work cases of the two-level pick through. The two ``fresh`` runs
+offer a read in 70% of the cycles, each to the next of the 32 banks on the
+row that bank has open, so a read nearly always meets its bank idle and goes
+as a fresh row hit. Refresh keeps the DDR5-6400 interval with
+``postpone_max`` 1 and no pull-in, so every REF is urgent when it becomes due
+and its close must get past the fresh row hits. Seed 48 refreshes all-bank
+and seed 49 same-bank. The timing checker's refresh limit is the check, and
+a run fails when fewer than half of its reads went as fresh row hits. The
+``behind_50`` run visits one bank every 20 cycles. When the bank is open on
+row X, it sends a read to row X+1 and in the next cycle a read to row X,
+with the first read from the host and from a patrol step in turn. A closed
+bank gets a read that opens it. The bank-state check is the check, and the
+run fails with fewer than 100 such pairs. The ``switch_51`` run streams host
+row hits to rank 0 of two ranks, one read per cycle, sends one read in 50 to
+a random bank of rank 1, and offers a walk step in rank 1 in 3% of the
+cycles, with an age cap of 128. It fails when the column slot never held for
+a rank switch, when a walk read waited more than 256 cycles for its RD, or
+when a rank-1 host read waited more than the age cap plus 256. The two
+``turn`` runs send reads and writes, 40% of the cycles each, to two rows of
+each bank of bank group 3, with ``wr_hi_wm`` 6, ``wr_lo_wm`` 2,
+``min_batch`` 2, a REFI of 300 cycles and ``postpone_max`` 1. They count a
+column command that follows the last command of the other mode to its bank
+at exactly WTR_L or RTW, and refresh closes within RTP plus two cycles of a
+RD to a bank they close, and they fail unless both happen.
+
+We also ran ``switch_51`` on a copy of the tree with the rank-switch hold
+removed. Its walk reads then waited up to 4,917 cycles and its rank-1 host
+reads up to 10,980, against 103 and 230 on the tree.
+
+All 42 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
 acknowledge every bank was closed and no column command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four
@@ -805,48 +886,56 @@ Run                 Measure                                          Result
 =================== ================================================ ==========
 ``seq_read``        data-bus utilization, sequential reads, open     0.970
 ``seq_write``       data-bus utilization, sequential writes, open    0.962
-``seq_mix``         data-bus utilization, one reading and one        0.755
+``seq_mix``         data-bus utilization, one reading and one        0.762
                     writing port with the return-slot model
-``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.957
-``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.968
-``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.960
-``aged_25``         read phases, of them shorter than four minimum   261, 0
+``closed_1rank``    ACT rate / activate-limited bound (1.0)          0.970
+``closed_2rank``    ACT rate / min(2 x 4 / FAW, 1 line per cycle)    0.973
+``closed_4rank``    ACT rate / min(4 x 4 / FAW, 1 line per cycle)    0.962
+``aged_25``         read phases, of them shorter than four minimum   263, 0
                     batches with over-age reads waiting
-``onebg_26``        ACT pairs at RRD_L, RD pairs at CCD_L, refresh   186, 2,180,
-                    closes within RTP + 2 of a RD (all-bank)         25
-``onebg_27``        the same, same-bank refresh                      2, 4,163,
-                                                                     103
+``onebg_26``        ACT pairs at RRD_L, RD pairs at CCD_L, refresh   169, 2,332,
+                    closes within RTP + 2 of a RD (all-bank)         28
+``onebg_27``        the same, same-bank refresh                      1, 4,142,
+                                                                     109
 ``wb_wrap_28``      write-back age when read mode may end (modulo    65,798
                     2^16), cycles from then to write mode            (262), 2
+``fresh_48``        fresh row hits of the reads, REFab sent          10,298 of
+                                                                     14,086, 12
+``fresh_49``        the same, REFsb sent                             12,584 of
+                                                                     14,056, 48
+``behind_50``       reads one cycle behind a miss to their bank      372
+``switch_51``       longest wait of a walk read and of a rank-1      103, 230,
+                    host read, walk share of the column commands,    0.079,
+                    cycles held for a rank switch                    1,086
+``turn_52``         picks at a mode turn, refresh closes near a RD   24, 7
+``turn_53``         the same                                         56, 13
 =================== ================================================ ==========
 
-The runs without maintenance steps (the sequential, closed-page, ``aged``
-and ``onebg`` runs) give the same figures with the scheduler depths as
-parameters and with the step table of 128, the write-back trigger of 50 and
-the batch rules for write-backs. The figures listed before (0.966, 0.759,
-0.961, 0.975, 0.966, 322 read phases and the ``onebg`` counts) came from an
-earlier tree, which has not been run again. The other figures of the table
-were measured again on the current tree, with the pick ranked by source (see
-Maintenance), and are unchanged.
+Before this change, with stage 2 in a single level, the bench gave 0.970, 0.962, 0.755, 0.957,
+0.968 and 0.960 for the six throughput runs, 261 read phases, and 186, 2,180
+and 25, and 2, 4,163 and 103 for the ``onebg`` runs. A first version of the
+rank-switch hold that held for any top-class winner cut ``closed_2rank`` to
+0.838 and ``closed_4rank`` to 0.803, which is why it now holds only for walk
+steps and requests past the age cap.
 
 The ``seq_mix`` run models the sequential mix of the top-level test for one
 group: one port reads with a quota of 32 return slots, each held from enqueue
 until the line has gone out on R (24 cycles after the RD at the earliest, one
 line every two cycles), and one port writes a line every two cycles, two banks
-ahead of the reads. It reached 0.789 before write batches took a snapshot and
-0.755 on the current tree. In this traffic the reads run out after a few column commands,
+ahead of the reads. It reached 0.789 before write batches took a snapshot,
+0.755 with stage 2 in one level and 0.762 with two. In this traffic the reads run out after a few column commands,
 so most batches start on the trickle rule and take only ``min_batch`` host
 writes, and each short batch costs a pair of turnarounds. Its limit remains
 the read port, which never has more than 32 lines between enqueue and R.
 
-The ``sparse`` runs checked 88 and 251 PDEs and 71 and 57 pulled-in REFs
+The ``sparse`` runs checked 81 and 244 PDEs and 68 and 57 pulled-in REFs
 against the requests of their ranks.
 
-In the throughput runs the longest wait from enqueue to issue was 277 to 507
+In the throughput runs the longest wait from enqueue to issue was 275 to 495
 cycles against an age cap of 512. The random runs are overloaded on purpose
 (about two requests offered per cycle, and the hot lines pile up in a few
 banks), so their longest wait measures the backlog of the busiest bank rather
-than the age cap. It reached up to 8,615 cycles against age caps of 154 to
+than the age cap. It reached up to 7,185 cycles against age caps of 154 to
 1,001. In the runs with the thresholds set, the peak RAA count never passed
 ``raa_mmt`` and the peak row count never passed ``hot_threshold``, and most
 runs reached them.
@@ -897,13 +986,17 @@ waiting behind an older read of their ID stayed near 7.
 Each port now offers a line to each group from a three-entry queue. Every
 seed passes, the lowest at 86.8% (seed 4, one rank):
 
-=============== ======= ===================== =====================
-Seeds           Ranks   Before (mean, %)      After (mean, %)
-=============== ======= ===================== =====================
-1, 4, 7         1       82.7, 83.1, 83.4      87.7, 86.8, 86.9
-2, 5, 8         2       84.9, 85.1, 85.6      88.8, 89.5, 89.4
-3, 6, 9         4       85.4, 85.1, 84.7      91.0, 89.9, 87.0
-=============== ======= ===================== =====================
+=============== ======= ===================== ===================== =====================
+Seeds           Ranks   Before (mean, %)      After (mean, %)       Two levels (mean, %)
+=============== ======= ===================== ===================== =====================
+1, 4, 7         1       82.7, 83.1, 83.4      87.7, 86.8, 86.9      86.6, 87.0, 87.1
+2, 5, 8         2       84.9, 85.1, 85.6      88.8, 89.5, 89.4      87.7, 87.7, 89.2
+3, 6, 9         4       85.4, 85.1, 84.7      91.0, 89.9, 87.0      89.0, 87.6, 87.5
+=============== ======= ===================== ===================== =====================
+
+The last column was measured with stage 2 in two levels, the others with it in
+one level. With two levels every seed still passes, the lowest at 86.6% (seed
+1, one rank), and the lowest group at 85.5% (seed 7, group 0).
 
 The R channels remain the limit at the top level, with 38 to 67 slots per
 group still held by lines waiting for R and 30 to 62 reads pending, which is
@@ -912,9 +1005,6 @@ why the top level stays several points below the bench.
 Not built yet
 =============
 
-* Stage 2 in two levels, with the fresh row hit and the three sets of busy
-  masks (see Pick, Unloaded latency and Timing). The RTL still picks in a
-  single level, with one set of masks that holds the last two picks.
 * The quiet ``alert_window`` before PDE and SRE, which needs the alert window
   and the idleness of the other group in the scheduler, or a hold in
   ``sf_issue``.

@@ -1009,3 +1009,11 @@ are no placement figures yet. Whether stage 2 meets 400 MHz at full size
 with its wires is therefore still open. The next run needs either more time
 for that step or a mapping setting for this piece (such as the flow's area
 script), which then goes in the ``floorplans`` table with its reason.
+
+The piece counts and runs of this section were made with stage 2 in a single
+level. Stage 2 now runs in two levels (Saalfeld-RAIM scheduler and refresh
+specification, section Pick), and ``sf_sched_pick`` holds level 1 as well, so
+the search over the entries sits between the stage-1 result registers and the
+level-1 registers and no longer in the loop from one pick to the next. The
+cell count of ``sf_sched_pick`` in the piece table, its layout figures and the
+budgets of ``sf_sched_pick_full`` are therefore to be measured again.
