@@ -105,8 +105,8 @@ module sf_sched_level1
   assign col_start[0] = 1'b0;
   assign row_start[0] = 1'b0;
   for (genvar e = 1; e < N; e++) begin : g_start
-    assign col_start[e] = col_last_valid_q && col_last_q < SelWidth'(e);
-    assign row_start[e] = row_last_valid_q && row_last_q < SelWidth'(e);
+    assign col_start[e] = col_last_valid_q && col_last_q < SelWidth'(unsigned'(e));
+    assign row_start[e] = row_last_valid_q && row_last_q < SelWidth'(unsigned'(e));
   end
 
   // ---------------------------------------------------------------------------
@@ -136,7 +136,7 @@ module sf_sched_level1
     logic [BankWidth-1:0]        row_bank;
 
     for (genvar e = 0; e < N; e++) begin : g_member
-      assign member[e] = {addr_i[e].rank, addr_i[e].bg} == RankBgWidth'(g);
+      assign member[e] = {addr_i[e].rank, addr_i[e].bg} == RankBgWidth'(unsigned'(g));
       for (genvar i = 0; i < BankWidth; i++) begin : g_bit
         assign bank_bit[i][e] = addr_i[e].bank[i];
       end
@@ -179,22 +179,22 @@ module sf_sched_level1
     );
 
     always_comb begin
-      col_d[g]           = '0;
-      col_d[g].valid     = col_valid;
-      col_d[g].idx       = SideIdxWidth'(col_idx);
-      col_d[g].bank      = col_bank;
-      col_d[g].top       = |col_pri;
-      col_d[g].over      = |(col_hot & col_over_i);
-      col_d[g].other_hit = |(col_hot & other_hit_i);
-      col_d[g].counted   = |(col_hot & counted_i);
-      row_d[g]           = '0;
-      row_d[g].valid     = row_valid;
-      row_d[g].idx       = SideIdxWidth'(row_idx);
-      row_d[g].bank      = row_bank;
-      row_d[g].top       = |row_pri;
-      row_d[g].over      = |row_old;
-      row_d[g].act       = |(row_hot & row_act_i);
-      row_d[g].counted   = |(row_hot & counted_i);
+      col_d[g]                   = '0;
+      col_d[g].valid             = col_valid;
+      col_d[g].idx[SelWidth-1:0] = col_idx;
+      col_d[g].bank              = col_bank;
+      col_d[g].top               = |col_pri;
+      col_d[g].over              = |(col_hot & col_over_i);
+      col_d[g].other_hit         = |(col_hot & other_hit_i);
+      col_d[g].counted           = |(col_hot & counted_i);
+      row_d[g]                   = '0;
+      row_d[g].valid             = row_valid;
+      row_d[g].idx[SelWidth-1:0] = row_idx;
+      row_d[g].bank              = row_bank;
+      row_d[g].top               = |row_pri;
+      row_d[g].over              = |row_old;
+      row_d[g].act               = |(row_hot & row_act_i);
+      row_d[g].counted           = |(row_hot & counted_i);
     end
 
     `SF_ASSERT(ColWinOneHot, $onehot0(col_hot), clk_i, rst_ni)

@@ -83,6 +83,9 @@ module sf_sched_pick
   localparam int unsigned GroupWidth = RankBgWidth;
   localparam int unsigned Groups = NumRankBgs;
 
+  typedef logic [Groups-1:0][$bits(col_win_t)-1:0] col_win_bits_t;
+  typedef logic [Groups-1:0][$bits(row_win_t)-1:0] row_win_bits_t;
+
   col_pick_t                 col_d;
   row_pick_t                 row_d;
 
@@ -289,7 +292,7 @@ module sf_sched_pick
       .Width($bits(col_win_t))
   ) u_col_sel (
       .onehot_i(col_grp_hot),
-      .data_i  (col_win[write_mode_i]),
+      .data_i  (col_win_bits_t'(col_win[write_mode_i])),
       .data_o  (col_sel)
   );
 
@@ -365,7 +368,7 @@ module sf_sched_pick
         .Width($bits(row_win_t))
     ) u_row_sel (
         .onehot_i(row_grp_hot[s]),
-        .data_i  (row_win[s]),
+        .data_i  (row_win_bits_t'(row_win[s])),
         .data_o  (row_sel[s])
     );
   end
@@ -559,7 +562,9 @@ module sf_sched_pick
     if (!rst_ni) begin
       col_hist_q <= '0;
     end else begin
-      col_hist_q <= {col_hist_q[1:0], col_now};
+      col_hist_q[0] <= col_now;
+      col_hist_q[1] <= col_hist_q[0];
+      col_hist_q[2] <= col_hist_q[1];
     end
   end
 
