@@ -1050,6 +1050,13 @@ slow corner 1,137 endpoints fail, with a total of -670.6 ns. The loop from
 the busy masks through the find-first over all entries back into the masks
 misses by 605 ps with 154 ps of wire, so the miss is in the depth of the
 logic more than in the wires, and stage 2 in one cycle does not meet
-400 MHz at full size. The pick was therefore split into two registered
-levels (see the scheduler design, Pick), and the piece is to be placed and
-timed again on that RTL.
+400 MHz at full size.
+
+The piece counts and runs of this section were made with stage 2 in a single
+level. Stage 2 now runs in two levels (Saalfeld-RAIM scheduler and refresh
+specification, section Pick), and ``sf_sched_pick`` holds level 1 as well, so
+the search over the entries sits between the stage-1 result registers and the
+level-1 registers and no longer in the loop from one pick to the next. The
+cell count of ``sf_sched_pick`` in the piece table, its layout figures and the
+figures of ``sf_sched_pick_full`` above are therefore to be measured again.
+
