@@ -221,6 +221,10 @@ CFG
         || { echo "mapping of $unit failed (see $dir/premap/$top)"; return 1; }
     fi
     echo "export SYNTH_NETLIST_FILES  = $netlist" >> "$dir/config.new"
+    # The flow copies the netlist with its time and writes clock_period.txt after it, which
+    # would send every rerun back to synthesis, so the period file takes the netlist's time
+    local period="$dir/results/asap7/$unit/base/clock_period.txt"
+    [ ! -f "$period" ] || touch -r "$netlist" "$period"
   fi
   if [ -f "$root/syn/budgets/$unit.tcl" ]; then
     echo "export SF_BUDGET_FILE       = $root/syn/budgets/$unit.tcl" >> "$dir/config.new"
