@@ -585,6 +585,85 @@ that maintenance steps outrank only host requests younger than the age cap.
      - test_demand_before_patrol (both bounds of the specification, seed
        134), test_rebuild_share, test_rebuild_share_mix
 
+Review of the two-level pick
+============================
+
+Stage 2 at full size missed 400 MHz by 605 ps on its own loop, so it was
+split into two registered levels, and one reviewer with the requirements,
+the architecture, the scheduler design and the interface specification
+worked cases through the changed plan before the RTL. The cases were two
+picks to one bank in consecutive cycles (RD then RD, RD then PRE, ACT then
+ACT, PRE then ACT, RD with auto-precharge then ACT), a REFab, a REFsb or a
+mode turn between them, a forced rank command with commands in flight or
+held in level 1, the four-activate window and RRD with three ACTs in
+flight, a stale level-1 winner, retries and the resume after them, and the
+end of a write batch. The three sets of busy masks held in every one of
+them, and the scheduler bench runs the cases at a mode turn and a refresh
+close right behind a RD (turn_52, turn_53, onebg_26 and onebg_27). The
+faults were in the new fresh row hit and in a rule that the one-level pick
+already had.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - TP-1
+     - One rank, open page, four ports stream reads over the open rows, so
+       nearly every read is a fresh row hit and no queue read becomes a
+       column candidate. The rank turns urgent. Stage 1 drops the rank's
+       queue candidates, but fresh RDs keep going, and every cycle the
+       PREab finds a RD of the last two cycles in the rank-level masks, so
+       the refresh owed passes ``POSTPONE_MAX``. An urgent RFMsb and a
+       self-refresh close are held the same way.
+     - critical
+     - A registered per-rank forced-close block is applied at level 2 to
+       every ACT and column candidate of the rank, from the queues and from
+       the enqueue stage alike.
+     - sched_unit fresh_48 and fresh_49, test_pick_urgent_hits
+   * - TP-2
+     - A bank is open on row A. Read R0 to row B is accepted in t-1 and read
+       R1 to row A in t. Level 2 takes R0's PRE in t+3, and if R1's check
+       for other reads in its bank missed R0, which entered the queue in t,
+       R1 goes as a fresh row hit in the same cycle and reads a bank that
+       is precharging. A maintenance read in front does the same.
+     - critical
+     - The check counts every valid entry of the bank, so the read that
+       was in the enqueue stage the cycle before is counted. After the
+       choice, a fresh RD is also dropped when the same cycle's row slot
+       sends an ACT or PRE to its bank, and an assertion checks that no
+       column command goes to a bank that a row command of its cycle
+       addresses.
+     - sched_unit behind_50, test_pick_hit_behind_miss
+   * - TP-3
+     - Two ranks with RTR 2. A walk runs in rank 1 while four ports stream
+       reads in rank 0. Every rank-0 RD makes every rank-1 column winner
+       busy in the next cycle, the walk RD among them, so the pick falls
+       back to a lower class and takes another rank-0 RD, every cycle. The
+       walk and any rank-1 read past the age cap wait until rank 0 runs out
+       of ready reads. The one-level pick had the same hole.
+     - major
+     - When a walk or over-age column winner is held back only by the
+       rank-switch spacing of the last cycle, no lower-class column command
+       goes in that cycle. Holding for every top-class winner cut
+       closed-page throughput with two and four ranks from 0.968 and 0.960
+       to 0.838 and 0.803, so the hold covers walk and over-age winners
+       only. It works for RTR and RTW up to 4 cycles; above that, stage 1
+       holds the candidate back until the stream pauses, which the
+       scheduler design states.
+     - sched_unit switch_51, test_pick_rank_switch
+   * - TP-4
+     - The plan gave level 1 about 190,000 cells per scheduler. By the
+       plan's own cost per input bit it is about 260,000.
+     - minor
+     - The scheduler design gives the larger estimate until the pick is
+       synthesized at full size.
+     - ``make synth``
+
 Found by model checking
 =======================
 
