@@ -161,10 +161,10 @@ Not yet verified or measured
        onto rewritten lines with their operators when the step table was
        added (see the planted-fault table's notes).
    * - Place and route
-     - ``make pnr`` routed twenty-four pieces with no open net and no DRC
+     - ``make pnr`` routed twenty-five pieces with no open net and no DRC
        violation, each with the current config and SDC, and each routed
        netlist leaves reset from X with every control output known in
-       Icarus and passed test_smoke in the block. Twenty-two meet setup and
+       Icarus and passed test_smoke in the block. Twenty-three meet setup and
        hold at both corners. sf_sched_enq misses setup at the slow corner
        by 7.7 ps on one combinational path from ``wb_addr_i`` to
        ``wr_alloc_o`` (-26.9 ps in its first run, -7.7 ps with setup
@@ -174,25 +174,27 @@ Not yet verified or measured
        candidate addresses through the hazard check and the pick (1,476 ps
        of logic and wire against the 850 ps that two port budgets leave).
        Its second run was not made, because the same SDC cannot close
-       626 ps. A piece may now carry its own port budgets, and stage 2 at
-       the product's 160 read and 96 write candidates has budgets derived
-       from a full-size queue side and the pick registers, but its
-       placement-only run was stopped in the flow's synthesis after more
-       than 100 minutes in ABC, so stage 2 at full size has not been timed
-       with wires, and the block's own path has not been timed since the
-       pick was ranked by source. sf_host_wr_group, with its macros in one
-       array and the larger hold-buffer budget, routed with no violation in
-       its third run but failed the final power-grid check, because one
-       4 um channel between macros lost its ground strap's vias. Its fourth
-       run, with 5 um channels, placed and routed globally with no overflow
-       and was stopped in detailed routing with 285 violations left, so it
-       is not yet routed clean. sf_issue overflowed in global routing
-       because the macro placer had put its replay tile in the corner where
-       the overflow was. With the tile at the centre and the routability
-       mode of global placement off, its run to global routing ended with
-       no overflow, and its detailed routing, expected to need most of a
-       24 GB machine, has not been run. sf_sched_maint routed clean in its
-       fourth run, two more than a piece's two attempts: two stopped in the
+       626 ps. Stage 2 in one level at the product's 160 read and 96 write
+       candidates, placed with its own port budgets and timed on placement
+       parasitics, missed by 832.9 ps at the slow corner, and by 604.8 ps on
+       its own loop from the busy masks back into them (59 cells, 154 ps of
+       wire), so the pick now runs in two levels. Those figures, and the
+       layout row of sf_sched_pick, are of the pick in one level. The
+       two-level pick maps to 693,212 cells at full size against 251,830
+       for one level, because each of its 128 level-1 group searches spans
+       every entry of its side. It has not been placed, and its loop is
+       timed only before placement, in ``make synth``. sf_host_wr_group,
+       with its macros in one array, 5 um channels and the larger
+       hold-buffer budget, routed clean in its fifth run with the config
+       of its fourth, which had been stopped in detailed routing. sf_issue
+       is not routed: with its replay tile at the centre, global routing
+       ends with no overflow and +42.1 ps at the slow corner, but detailed
+       routing was stopped by the out-of-memory killer in its first
+       iteration in both further attempts, at 22.5 GB with six threads and
+       at 21.9 GB with two, with no other layout running on a 24 GB
+       machine.
+       sf_sched_maint routed clean in its fourth run, two more than a
+       piece's two attempts: two stopped in the
        floorplan (power grid, then macro placement), one in the hold repair
        at its buffer budget (-6.0 ps), and the fourth, with a larger
        hold-buffer budget, was stopped in detailed routing by the
