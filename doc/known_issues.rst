@@ -126,19 +126,25 @@ Not yet verified or measured
      - The last ``.ci/run``, on two cores, built every bench and the
        top-level suite with coverage on and measured 98.8% of lines and
        97.7% of branches over the whole RTL, and 115 of 115 cover points.
+   * - Setup timing before placement
+     - ``make synth`` misses 400 MHz at the slow corner inside the
+       scheduler, by 345.2 ps before placement, with 2,556 failing
+       endpoints in each of its two instances. The linked block with the
+       schedulers as timing models meets it with +83.4 ps. The scheduler is
+       flattened after mapping, so the failing path has no names in the
+       report. It runs from a register through a carry chain and about 70
+       further cells into a bank of registers, and the previous run, with
+       the pick in one level, had +241.3 ps, so it is most likely in the
+       new level 1 of the pick or in the next-cycle batch and mode inputs
+       that feed it. The two-level pick is also 693,212 cells at full size
+       against 251,830 for one level, because each of its 128 level-1 group
+       searches spans every entry of its side, and the scheduler grew to
+       2,015,123 cells. Both are to be fixed in the RTL.
    * - Setup timing with wires
-     - ``make synth`` meets 400 MHz at the slow corner with +121.9 ps before
-       placement, where wires have no length and the schedulers enter the
-       linked block as timing models (see Synthesis and timing). Timing with
-       placed cells and routed wires is known only for the units that have
-       been laid out. The scheduler was synthesized before its pick was
-       ranked by source, which widened the age class to four bits and added
-       the walk bit to each entry, and that change has not been synthesized
-       or timed. The bank state has since taken a ``Ranks`` parameter, and
-       at its default a Yosys equivalence check of sf_sched_bank against
-       the previous RTL proved all 18,564 points equal. Its mapped count
-       moved from 92,222 to 90,448 cells, and ``make synth`` has not been
-       run since.
+     - Timing with placed cells and routed wires is known only for the
+       units that have been laid out (see Place and route). Stage 2 of the
+       pick in one level, placed at full size, missed by 832.9 ps, and the
+       two-level pick has not been placed.
    * - Planted faults
      - The table holds 43 rows, numbered up to 57, all run in ``.ci/run``
        (the numbers of rows that left are not used again). Rows 45 to 57 bring

@@ -73,12 +73,10 @@ path is exact. We estimate that this needs about 18 GB and have not run it.
 Results
 =======
 
-The figures come from one ``make synth`` run (88.6 minutes of wall time and
-7.0 GB at its peak on a shared eight-core machine) of the tree with the step
-table of 128, the walk window of 256 lines and the scheduler's depth
-parameters. The host's return queue of three lines and its head bound came
-after that run, so sf_host was synthesized from the RTL before them, and its
-new return pick has not been timed.
+The figures come from one ``make synth`` run (56.8 minutes of wall time and
+8.7 GB at its peak on a shared eight-core machine) of the tree with stage 2
+of the pick in two levels, the host's return queue and the scheduler ranked
+by source.
 
 Cells and area are counted after buffering. The own-path columns come from
 the unit runs, the block columns from the linked block, where each unit is
@@ -88,13 +86,13 @@ the path group of the paths that end in it.
 Unit         Inst Cells     Logic (um2) Macros Own WNS   Own TNS       Block WNS  Block
                                                 (ps)      (ps)          (ps)       failing
 ============ ==== ========= =========== ====== ========= ============= ========== =========
-sf_sched     2    1,468,342 167,786     32     241       0             met        0
-sf_host      1    962,862   120,284     128    816       0             met        0
+sf_sched     2    2,015,123 223,926     32     -345      -472,686      met        0
+sf_host      1    969,881   120,748     128    783       0             met        0
 sf_ecc_g0    1    193,246   25,168      0      996       0             met        0
 sf_ecc_g1    1    193,248   25,168      0      996       0             met        0
 sf_ras       1    191,802   23,275      0      713       0             met        0
-sf_refresh   2    37,494    4,622       5      1,013     0             121        0
-sf_raim      2    58,953    8,289       0      1,844     0             met        0
+sf_refresh   2    37,524    4,624       5      1,012     0             121        0
+sf_raim      2    57,862    8,169       0      1,844     0             met        0
 sf_issue     2    75,079    9,354       1      1,301     0             met        0
 sf_align     2    78,675    10,951      50     1,345     0             met        0
 sf_rebuild   1    19,419    2,421       0      1,037     0             met        0
@@ -102,14 +100,24 @@ sf_csr       1    10,523    1,328       1      1,261     0             met      
 sf_top glue  1    503       62          0                              met        0
 ============ ==== ========= =========== ====== ========= ============= ========== =========
 
-The block has 5,008,689 cells, 0.60 mm2 of logic and 305 macros with
-0.08 mm2. The linked run gives a worst slack of +121.2 ps and no failing
-endpoint, and with the scheduler's own paths added the worst slack is still
-+121.2 ps, because the scheduler's own worst path has +241.3 ps. So the
-block meets 400 MHz at the slow corner before placement. The worst paths of
-the block run from ``phy_alert_i`` through the issue stage's alert logic
-into the refresh unit, where the 800 ps input budget takes a third of the
-cycle.
+The block has 6,107,148 cells, 0.71 mm2 of logic and 305 macros with
+0.08 mm2. The linked run, with the schedulers as timing models, gives a
+worst slack of +83.4 ps and no failing endpoint, on the pick's stop input
+of the scheduler. With the scheduler's own paths added the worst slack is
+-345.2 ps, with 2,556 failing endpoints in each scheduler, so the block
+misses 400 MHz at the slow corner before placement, inside the scheduler.
+The scheduler's netlist is flattened after mapping and its cells have no
+names, so the report does not say which submodule the worst path ends in.
+It starts at a register with a fanout of about 50, runs through a carry
+chain of eight AO21 cells and about 70 further cells with several buffer
+trees, and ends at a bank of registers. The previous ``make synth`` run,
+made before the pick was ranked by source and split into two levels, gave
+the scheduler 1,468,342 cells and +241.3 ps of its own. The two-level pick
+alone maps to 693,212 cells at full size against 251,830 in one level
+(``sf_sched_pick_full``, see Full-size stage 2). Outside
+the scheduler the worst paths run from ``phy_alert_i`` through the issue
+stage's alert logic into the refresh unit (+121.2 ps), where the 800 ps
+input budget takes a third of the cycle.
 
 The scheduler's stage-2 loop no longer compares candidate addresses with the
 picks. In the cycle of a pick the winner's bank, bank group and rank are
@@ -125,8 +133,9 @@ rules at +241.3 ps, with 47,000 more cells per scheduler, most of them in
 Cells per submodule
 -------------------
 
-The two largest units, counted by Yosys before flattening and buffering. A
-row counts the cells of every instance of that module, without those of its
+The two largest units, counted by Yosys before flattening and buffering, in
+the previous ``make synth`` run, before the pick was ranked by source and
+split into two levels. A row counts the cells of every instance of that module, without those of its
 own submodules.
 
 ================= ==== ========= ================= ==== =========

@@ -98,7 +98,7 @@ parameter set.
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
-| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | +121.2 ps with no failing endpoint in the linked block, the scheduler's own paths at +241.3 ps with the step table of 128; sf_host synthesized from its RTL before the return queue of three lines and sf_sched before its pick was ranked by source, neither of which is timed | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | -345.2 ps inside the scheduler, with 2,556 failing endpoints in each of its two instances and the scheduler at 2,015,123 cells with the pick in two levels; the linked block with the schedulers as timing models at +83.4 ps with no failing endpoint; 6,107,148 cells in the block | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
