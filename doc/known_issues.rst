@@ -216,9 +216,10 @@ Not yet verified or measured
        together on a 24 GB machine. See Synthesis and timing, Layout
        results.
    * - Long runs
-     - ``make test-long`` ended once on this release with every run passed
-       (README, test plan Long runs), and ``make beyond-design`` passed on
-       the same RTL. Its first run found a REFsb lost from the same-bank
+     - ``make test-long`` ended once with every run passed (README, test
+       plan Long runs), and ``make beyond-design`` passed on the same RTL.
+       Both were run before stage 2 of the pick was split into two levels
+       and not since. Its first run found a REFsb lost from the same-bank
        rotation when a retry returned one in the cycle another was picked
        (long_hot_sb), which is fixed and has a short run of its own
        (retry_sb). The whole walks of test_pt3_walk_tail (2^21 lines per

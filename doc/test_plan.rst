@@ -925,7 +925,8 @@ lines per cycle. The test's limit of twice the time the share allows left 6%
 walk of 4,096 lines per group missed it in both seeds. At 2^21 lines per group
 both seeds used 91.4% and 91.5% of it.
 
-One ``make test-long`` run on the tree of this release ended with all seven
+One ``make test-long`` run, on the tree before stage 2 of the pick was split
+into two levels, ended with all seven
 runs passed in 2 h 23 min of wall time: the build of 7 min, then the runs side
 by side on six cores of an eight-core machine whose other two cores ran CI for
 most of that time. The speeds of the table's result column are whole runs,
