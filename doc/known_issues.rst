@@ -123,9 +123,13 @@ Not yet verified or measured
        to simulation (``tb_formal_replay`` at depth 8, the module's
        assertions and the testbench's replay check).
    * - Coverage
-     - The last ``.ci/run``, on two cores, built every bench and the
-       top-level suite with coverage on and measured 98.8% of lines and
-       97.7% of branches over the whole RTL, and 115 of 115 cover points.
+     - The last ``.ci/run`` built every bench and the top-level suite with
+       coverage on and measured 98.6% of lines and 97.7% of branches over
+       the whole RTL, and 117 of 118 cover points. The one never hit is
+       ``ColFreshHitDropped``, the drop of a fresh RD after the choice when
+       a row command of its cycle goes to its bank. It is a second guard
+       behind the count of every valid entry of the bank, and no run
+       reaches it.
    * - Setup timing before placement
      - ``make synth`` misses 400 MHz at the slow corner inside the
        scheduler, by 345.2 ps before placement, with 2,556 failing
@@ -250,6 +254,13 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
    * - test_rebuild_share_mix
      - SHARE 64 walks 0.2495 and 0.2502 against 0.2500 with the bus 73% to
        74% busy, against 80% (see above).
+   * - test_row_hammer seed 6
+     - With all-bank refresh, RAA IMT 389, MMT 612, DEC 17, HOT_ROW 21103,
+       REF_WINDOW 447 and alerts on REF and RFM, the refresh owed by rank 0
+       of group 1 passes the postponement limit (the refresh unit's
+       ``OwedWithinLimit`` assertion). It passed before stage 2 of the pick
+       was split into two levels, and the other 23 seeds pass. The cause
+       is not found yet.
 
 Specification questions
 =======================
