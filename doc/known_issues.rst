@@ -258,9 +258,16 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
      - With all-bank refresh, RAA IMT 389, MMT 612, DEC 17, HOT_ROW 21103,
        REF_WINDOW 447 and alerts on REF and RFM, the refresh owed by rank 0
        of group 1 passes the postponement limit (the refresh unit's
-       ``OwedWithinLimit`` assertion). It passed before stage 2 of the pick
-       was split into two levels, and the other 23 seeds pass. The cause
-       is not found yet.
+       ``OwedWithinLimit`` assertion). The rank reaches the limit legally
+       under hammer traffic, and its urgent REFab then goes out 13 times in
+       one REFI, once every 119 cycles, and every time a CA-parity alert on
+       at least one channel returns it. A returned refresh is owed again,
+       and each attempt must wait out the refresh time of the channels that
+       took it, so no pick can hold the limit against that many alerts. A
+       trace of the same seed on the one-level pick showed the same chain,
+       which passed there only because one attempt drew no alert. See the
+       specification question on refreshes returned by retries.
+
 
 Specification questions
 =======================
@@ -286,6 +293,14 @@ reading given here until the specification settles them.
        bank groups of one bank the walk made 0.119 lines per cycle at SHARE
        64 against 0.25. On eight bank groups of four banks
        (test_rebuild_full) the walk reached 0.2497.
+   * - Refreshes returned by retries
+     - The refresh section bounds the refresh owed by ``POSTPONE_MAX`` and
+       also owes a refresh again when a retry returns it. With alerts on
+       most attempts of a rank at the limit, no controller meets both. The
+       assertion and the DIMM model take the bound as written, so
+       test_row_hammer seed 6 fails (see Failing tests). The specification
+       should state how far a rank may pass the limit while retries return
+       its refreshes, or bound the alerts that a test may send to it.
    * - Recovery PREab and refresh times
      - The DIMM behaviour section makes a PRE to a closed bank legal, while
        the alert retry makes the recovery PREab wait for running REFsb and
