@@ -87,14 +87,14 @@ parameter set.
 |---|---|---|---|
 | Sequential single-ID read stream, data-bus use per group | at least 85% | 94.2% and 94.2% | `make test` (test_dr2_same_id) |
 | Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.5%, 100.0% and 89.6% | `make test` (test_seq_throughput) |
-| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.9% to 87.9%, 88.6% to 89.2% and 87.4% to 89.7% over three seeds each | `make test` (test_random_closed_page) |
-| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 95.7%, 96.8% and 96.0% | `make test` (sched_unit) |
+| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.6% to 87.1%, 87.7% to 89.2% and 87.5% to 89.0% over three seeds each, the lowest group at 85.5% | `make test` (test_random_closed_page) |
+| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 97.0%, 97.3% and 96.2% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
-| The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.879, with the walk at 0.2490 and 0.2490 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
-| Degraded throughput against healthy, saturated reads | within 2% | 105.9% (garbage channel killed), 106.2% (stuck alert), 99.2% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.878, with the walk at 0.2515 and 0.2515 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
+| Degraded throughput against healthy, saturated reads | within 2% | 100.7% (garbage channel killed), 101.7% (stuck alert), 99.8% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
-| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.984% of 100,000 through the ports (seed 91, 16 misses listed); 99.950% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.984% of 100,000 through the ports (seed 91, 16 misses listed); 99.980% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
@@ -213,7 +213,7 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 |---|---|---|---|
 | eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) on an earlier tree | 74 minutes |
 | two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 62.1 minutes (3725 s) | 124 minutes |
-| four cores of eight beside two layouts: `HOME=$(mktemp -d) JOBS=4 .ci/run` | at most 30 minutes on eight idle cores | 22.2 minutes (1330 s) | 110 minutes |
+| six cores of eight, beside two build jobs of another checkout: `HOME=$(mktemp -d) JOBS=6 .ci/run` | at most 30 minutes on eight idle cores | 19.7 minutes (1184 s) | 120 minutes |
 
 The two-core run was made on an earlier tree, before the codeword slices of
 sf_raim and the CPU-time limit of the formal tasks, and passed all 351 checks: lint,
@@ -223,10 +223,11 @@ elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
 ten times their CPU time in wall time, because they share the two cores with
 the top-level build at the same priority (replay/row took 173 s), so each
 formal task is now limited by 240 s of CPU time rather than of wall time.
-The four-core run was made on this tree, with the codeword slices of
-sf_raim, before the layout script's and the documents' last changes, which
-no CI stage reads, and passed all 351 checks with 98.6% of lines, 97.7% of
-branches and 115 of 115 cover points, while two layouts ran beside it. The
+The six-core run was made on this tree, with stage 2 of the pick in two
+levels, and passed all 363 checks with 98.6% of lines, 97.7% of branches and
+117 of 118 cover points (the one never hit is listed in the known issues),
+with test_row_hammer seed 6 and the two rebuild-share tests failing as
+listed known issues. The
 eight-core time is from an earlier tree with 321 checks, before the step
 table of 128, the host return queue and the tests added with them, and has
 not been measured again on idle cores.
