@@ -303,21 +303,29 @@ Address key
 -----------
 
 The stored check symbols carry a key. For a line at DRAM coordinates
-(group, rank, bg, bank, row, col) we form the 40-bit word
-``{7'b0, group, rank[1:0], bg[2:0], bank[1:0], row[17:0], col[6:0]}`` and fold
-its five bytes with XOR. The hash ``h`` is that fold, or 0x01 when the fold is
-zero. The key of codeword w on channel c is
+(rank, bg, bank, row, col) of its group we form the 32-bit word
+``{rank[1:0], bg[2:0], bank[1:0], row[17:0], col[6:0]}`` (unused row bits are
+zero). Codeword w takes nibble w of that word (bits 4w+3 to 4w) as its hash
+byte ``h(w) = {word[4w+3:4w], 4'(w + 1)}``. The key of codeword w on channel c
+is
 
-``k(c, w) = h * C[c] * D[w]`` (GF(2^8) products)
+``k(c, w) = h(w) * C[c]`` (GF(2^8) product)
 
 with ``C = {0x01, 0x02, 0x04, 0x08, 0x0F}`` for channels 0 to 4 (the parity
 factor is the XOR of the four data factors, so the parity key is the XOR of the
-four data keys) and ``D[w] = 0x01 << w``. The key is added (XOR) to both check
-symbols 8 and 9 of the encoded codeword (ratio 1:1). With this ratio a nonzero
-key difference never looks like a single-symbol error nor like one erasure, so
-stale, misdirected or zero bursts decode as UE with up to one mark. The
-per-codeword factor keeps a repeated pattern (for example a bus stuck at all
-ones) from giving the same single-device correction in all eight codewords.
+four data keys). The key is added (XOR) to both check symbols 8 and 9 of the
+encoded codeword (ratio 1:1). With this ratio a nonzero key difference never
+looks like a single-symbol error nor like one erasure, so stale, misdirected or
+zero bursts decode as UE with up to one mark.
+
+Every hash byte is nonzero, and the eight bytes together carry the whole word,
+so the bursts of two different lines of a group differ in the key of at least
+one codeword, and a burst of another line makes its channel suspect. For
+example, lines at columns 0 and 1 of one row differ in the key of codeword 0
+only. The group is not in the word, because each group has subchannels of its
+own. The low nibble differs between the codewords of a burst, so a repeated
+pattern (for example a bus stuck at all ones) never gives the same
+single-device correction in all eight codewords.
 
 A poisoned line is written with key zero on every channel. No valid line uses
 key zero, so it reads as UE until it is written again.

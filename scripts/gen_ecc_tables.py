@@ -16,7 +16,6 @@ ALPHA = GF.primitive_element
 SYMBOLS = 10
 DATA_SYMBOLS = 8
 CHAN_FACTOR = [0x01, 0x02, 0x04, 0x08, 0x0F]
-CW_FACTOR = [1 << w for w in range(8)]
 
 
 def degree(d):
@@ -95,8 +94,7 @@ def main():
 
     key_rows = []
     for c in range(5):
-        for w in range(8):
-            key_rows += mul_rows(int(GF(CHAN_FACTOR[c]) * GF(CW_FACTOR[w])))
+        key_rows += mul_rows(CHAN_FACTOR[c])
     pos_mul = []
     pos_div = []
     for d in range(SYMBOLS):
@@ -114,8 +112,8 @@ def main():
         sv_array("CheckRows", [16], 64, check_rows(),
                  "{symbol 9, symbol 8} bit i is the parity of the data symbols masked by row i"),
         "",
-        sv_array("KeyRows", [5, 8, 8], 8, key_rows,
-                 "Key of channel c and codeword w from the hash, as bit rows of C[c] * D[w]"),
+        sv_array("KeyRows", [5, 8], 8, key_rows,
+                 "Key of channel c from a codeword's hash byte, as bit rows of C[c]"),
         "",
         sv_array("PosMulRows", [10, 8], 8, pos_mul,
                  "Multiply by the locator of symbol d, alpha^(9-d)"),

@@ -15,8 +15,7 @@ out="$(cd "$out" && pwd)"
 variants=(
   "sf_sched sf_sched"
   "sf_host sf_host"
-  "sf_ecc_g0 sf_ecc -G Group=0"
-  "sf_ecc_g1 sf_ecc -G Group=1"
+  "sf_ecc sf_ecc"
   "sf_ras sf_ras"
   "sf_refresh sf_refresh"
   "sf_raim sf_raim"
@@ -97,8 +96,8 @@ if [ -n "${SYNTH_VARIANT:-}" ]; then
   exit 0
 fi
 
-# Glue of sf_top with the units as black boxes. Instance parameters are dropped and the two
-# decoder variants renamed, so the instances bind to the unit netlists.
+# Glue of sf_top with the units as black boxes. Instance parameters are dropped, so the
+# instances bind to the unit netlists.
 glue="$out/sf_top"
 mkdir -p "$glue"
 /usr/bin/time -f "%e s %M kB" -o "$glue/resources.txt" env TMPDIR=/tmp yosys -q -l "$glue/yosys.log" -p "
@@ -113,8 +112,6 @@ params="$(grep -o '^    parameter \\[A-Za-z_0-9]*' "$glue/glue.il" | sort -u | a
 TMPDIR=/tmp yosys -q -l "$glue/link.log" -p "
   read_rtlil $glue/glue.il
   setparam $params sf_top/*
-  chtype -set sf_ecc_g0 sf_top/c:g_group?0?.u_ecc
-  chtype -set sf_ecc_g1 sf_top/c:g_group?1?.u_ecc
   tee -q -o $glue/stat.txt stat $liberty_args
   write_verilog -noattr $glue/sf_top.v
 " > /dev/null

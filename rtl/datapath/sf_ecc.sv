@@ -7,7 +7,6 @@
 module sf_ecc
   import sf_pkg::*;
 #(
-    parameter logic        Group       = 1'b0,
     parameter int unsigned NumDecoders = NumChannels
 ) (
     input logic clk_i,
@@ -37,12 +36,12 @@ module sf_ecc
   // Encoders
   // ---------------------------------------------------------------------------
 
-  logic [SymbolWidth-1:0]                 enc_hash;
-  logic [NumChannels-1:0][BurstWidth-1:0] enc_burst;
-  logic                                   enc_valid_q;
-  logic [NumChannels-1:0][BurstWidth-1:0] enc_data_q;
+  line_hash_t                                   enc_hash;
+  logic       [NumChannels-1:0][BurstWidth-1:0] enc_burst;
+  logic                                         enc_valid_q;
+  logic       [NumChannels-1:0][BurstWidth-1:0] enc_data_q;
 
-  assign enc_hash = enc_in_meta_i.poison ? '0 : addr_hash(Group, enc_in_meta_i.addr);
+  assign enc_hash = enc_in_meta_i.poison ? line_hash_t'('0) : addr_hash(enc_in_meta_i.addr);
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_enc
     sf_ecc_enc #(
@@ -75,9 +74,9 @@ module sf_ecc
   // Decoders
   // ---------------------------------------------------------------------------
 
-  logic [SymbolWidth-1:0] dec_hash;
+  line_hash_t dec_hash;
 
-  assign dec_hash = addr_hash(Group, stripe_meta_i.addr);
+  assign dec_hash = addr_hash(stripe_meta_i.addr);
 
   for (genvar c = 0; c < NumDecoders; c++) begin : gen_dec
     sf_ecc_dec #(

@@ -15,10 +15,10 @@ module sf_ecc_dec
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                    valid_i,
-    input logic  [ BurstWidth-1:0] burst_i,
-    input logic  [SymbolWidth-1:0] hash_i,
-    input mark_t [            1:0] marks_i,
+    input logic                        valid_i,
+    input logic       [BurstWidth-1:0] burst_i,
+    input line_hash_t                  hash_i,
+    input mark_t      [           1:0] marks_i,
 
     output logic      [BurstWidth-1:0] data_o,
     output chan_dec_t                  status_o
@@ -44,7 +44,7 @@ module sf_ecc_dec
     rx_cw = burst_to_cw(burst_i);
     for (int unsigned w = 0; w < NumCodewords; w++) begin
       logic [SymbolWidth-1:0] key;
-      key = mat_mul(KeyRows[Channel][w], hash_i);
+      key = mat_mul(KeyRows[Channel], hash_i[w]);
       rx_cw[w][DataSymbols] ^= key;
       rx_cw[w][DataSymbols+1] ^= key;
       for (int unsigned i = 0; i < SyndromeWidth; i++) begin

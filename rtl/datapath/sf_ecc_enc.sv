@@ -6,9 +6,9 @@ module sf_ecc_enc
 #(
     parameter int Channel = 0
 ) (
-    input  logic [ChanDataWidth-1:0] data_i,
-    input  logic [SymbolWidth-1:0]   hash_i,
-    output logic [BurstWidth-1:0]    burst_o
+    input  logic       [ChanDataWidth-1:0] data_i,
+    input  line_hash_t                     hash_i,
+    output logic       [   BurstWidth-1:0] burst_o
 );
 
   burst_data_t data;
@@ -24,7 +24,7 @@ module sf_ecc_enc
       for (int unsigned i = 0; i < 2 * SymbolWidth; i++) begin
         check[i] = ^(CwDataWidth'(data[w]) & CheckRows[i]);
       end
-      key                    = mat_mul(KeyRows[Channel][w], hash_i);
+      key                    = mat_mul(KeyRows[Channel], hash_i[w]);
 
       cw[w][DataSymbols-1:0] = data[w];
       cw[w][DataSymbols]     = check[SymbolWidth-1:0] ^ key;

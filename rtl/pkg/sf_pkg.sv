@@ -71,10 +71,10 @@ package sf_pkg;
   // Position of an init-list command: entry and rank
   localparam int unsigned InitPosWidth    = InitAddrWidth + RankWidth;
 
-  // Address key constants: per-channel factor and per-codeword factor
+  // Address key: per-channel factor, and the line coordinates that the hash carries
   localparam logic [NumChannels-1:0][7:0] KeyChanFactor = {8'h0f, 8'h08, 8'h04, 8'h02, 8'h01};
-  localparam logic [NumCodewords-1:0][7:0] KeyCwFactor  = {8'h80, 8'h40, 8'h20, 8'h10,
-                                                           8'h08, 8'h04, 8'h02, 8'h01};
+  localparam int unsigned KeyWordWidth    = RankWidth + BgWidth + BankWidth + RowWidth + ColWidth;
+  localparam int unsigned KeyNibble       = KeyWordWidth / NumCodewords;
 
   // Register-bus widths
   localparam int unsigned ApbAddrWidth    = 16;
@@ -509,13 +509,19 @@ package sf_pkg;
     return acc;
   endfunction
 
-  // Address hash of a line: byte fold of its coordinates, never zero
-  function automatic logic [7:0] addr_hash(input logic group, input dram_addr_t addr);
-    logic [39:0] word;
-    logic [7:0]  fold;
-    word = {7'd0, group, addr.rank, addr.bg, addr.bank, addr.row, addr.col};
-    fold = word[7:0] ^ word[15:8] ^ word[23:16] ^ word[31:24] ^ word[39:32];
-    return (fold == 8'd0) ? 8'h01 : fold;
+  // Address hash of a line, one byte per codeword. Codeword w carries nibble w of the line's
+  // coordinates above the constant w + 1, so every byte is nonzero and two lines of a group
+  // differ in the hash of at least one codeword.
+  typedef logic [NumCodewords-1:0][SymbolWidth-1:0] line_hash_t;
+
+  function automatic line_hash_t addr_hash(input dram_addr_t addr);
+    logic [KeyWordWidth-1:0] word;
+    line_hash_t              hash;
+    word = {addr.rank, addr.bg, addr.bank, addr.row, addr.col};
+    for (int unsigned w = 0; w < NumCodewords; w++) begin
+      hash[w] = {word[w*KeyNibble+:KeyNibble], (SymbolWidth - KeyNibble)'(w + 1)};
+    end
+    return hash;
   endfunction
 
   function automatic read_src_e read_source(input logic maint, input mnt_kind_e kind);

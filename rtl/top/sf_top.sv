@@ -527,9 +527,7 @@ module sf_top
       .idle_o             (align_idle[g])
     );
 
-    sf_ecc #(
-      .Group (1'(g))
-    ) u_ecc (
+    sf_ecc u_ecc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .enc_in_valid_i  (enc_in_valid[g]),

@@ -82,9 +82,7 @@ module sf_ecc_tb;
       .event_o        (dec_event)
   );
 
-  sf_ecc #(
-      .Group(Group)
-  ) u_ecc (
+  sf_ecc u_ecc (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .enc_in_valid_i (enc_in_valid),
