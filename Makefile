@@ -16,7 +16,7 @@ export CCACHE_DIR        ?= $(BUILD)/ccache
 export CCACHE_BASEDIR    ?= $(SF_ROOT)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all ci ci-units lint lint-verilator lint-slang elab test test-units test-top regs-check \
+.PHONY: all ci ci-units lint lint-verilator lint-slang elab test test-units test-top regs-check suite-check \
         test-long model formal coverage cover-units cover-top coverage-report beyond-design synth pnr \
         mutants mutants-draw mutants-prove clean
 
@@ -53,7 +53,7 @@ ci-%:
 	  echo $$status > $(CI_DIR)/$*.status; echo "== stage $*: exit $$status"; exit $$status'
 
 # Lint of the shipped configuration
-lint: lint-verilator lint-slang regs-check
+lint: lint-verilator lint-slang regs-check suite-check
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(TOP_F) --top-module sf_top
@@ -63,6 +63,10 @@ lint-slang:
 
 regs-check:
 	$(PYTHON) sw/gen_regs.py --check
+
+# The known-issue list waives exactly the test, seed and failure text of each line
+suite-check:
+	$(PYTHON) scripts/run_suite.py --self-check
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab:

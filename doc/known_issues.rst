@@ -237,7 +237,11 @@ Not yet verified or measured
 Failing tests
 =============
 
-The tests below fail and are listed in ``dv/tests/known_issues.txt``. Each
+The tests below fail and are listed in ``dv/tests/known_issues.txt``. A line
+of that list names the test, its seed and the failure text that the run
+prints (``top/test_row_hammer seed 6: <text>``), and it excuses only that
+failure of that seed, so any other seed or failure of the test still fails the
+suite. Each
 figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
 16 Gb devices unless the test draws a parameter set.
 
