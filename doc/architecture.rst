@@ -96,12 +96,13 @@ into order.
 A slot is held from enqueue until R has sent the line, which covers the queue
 wait, any write batch and the DRAM latency. A port that reads alone at its
 full R rate needs about 64 slots in a group. Each port therefore has a
-reserved floor of slots in each group (16 after reset) and a cap (64), and
-the slots that no floor reserves form a pool shared by all ports. A port takes
-a slot while it holds fewer than its floor, or while it holds fewer than its
-cap and the free slots outnumber the floor slots the other ports have not yet
-used. A port reading alone reaches its cap, and two ports whose masters hold
-``rready`` low can fill the pool but never the other ports' floors.
+reserved floor of slots in each group (16 after reset) and a cap (80 after
+reset), and the slots that no floor reserves form a pool shared by all ports.
+A port takes a slot while it holds fewer than its floor, or while it holds
+fewer than its cap and the free slots outnumber the floor slots the other
+ports have not yet used. A port reading alone reaches its cap, and two ports
+whose masters hold ``rready`` low can fill the pool but never the other ports'
+floors.
 
 Inside a group, a read records the youngest queued write to its line as its
 blocker, and so does a write. An entry can issue only after its blocker has

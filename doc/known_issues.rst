@@ -264,13 +264,11 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
        of group 1 passes the postponement limit (the refresh unit's
        ``OwedWithinLimit`` assertion). The rank reaches the limit legally
        under hammer traffic, and its urgent REFab then goes out 13 times in
-       one REFI, once every 119 cycles, and every time a CA-parity alert on
-       at least one channel returns it. A returned refresh is owed again,
-       and each attempt must wait out the refresh time of the channels that
-       took it, so no pick can hold the limit against that many alerts. A
-       trace of the same seed on the one-level pick showed the same chain,
-       which passed there only because one attempt drew no alert. See the
-       specification question on refreshes returned by retries.
+       one REFI, once every 119 cycles, and a CA-parity alert returns every
+       one of them. Alerts that return every attempt of an urgent refresh
+       for a whole REFI are outside the alert rate that the interface
+       specification allows (Refresh and row hammer), and the test's alert
+       injection is not yet bounded to that rate.
 
 
 Specification questions
@@ -290,21 +288,6 @@ reading given here until the specification settles them.
        it" could forbid a second power-state command (the other group's SRE,
        say) inside the window. The quiet-window check lets other power-state
        commands through and flags every other command and every alert.
-   * - Rebuild share on few bank groups
-     - The walk is specified to advance at SHARE/256 lines per cycle within
-       5% under saturated traffic, with no condition on the population.
-       Writes to one bank group are 8 cycles apart (``CCD_L_WR``), so on two
-       bank groups of one bank the walk made 0.119 lines per cycle at SHARE
-       64 against 0.25. On eight bank groups of four banks
-       (test_rebuild_full) the walk reached 0.2497.
-   * - Refreshes returned by retries
-     - The refresh section bounds the refresh owed by ``POSTPONE_MAX`` and
-       also owes a refresh again when a retry returns it. With alerts on
-       most attempts of a rank at the limit, no controller meets both. The
-       assertion and the DIMM model take the bound as written, so
-       test_row_hammer seed 6 fails (see Failing tests). The specification
-       should state how far a rank may pass the limit while retries return
-       its refreshes, or bound the alerts that a test may send to it.
    * - Recovery PREab and refresh times
      - The DIMM behaviour section makes a PRE to a closed bank legal, while
        the alert retry makes the recovery PREab wait for running REFsb and

@@ -21,11 +21,10 @@ Time each unit        OpenSTA   register-to-register slack, timing model
 Time the block        OpenSTA   slack of the linked block, worst paths per unit
 ===================== ========= ===============================================
 
-There are eleven unit variants. The two decoders differ in their ``Group``
-parameter and are mapped as ``sf_ecc_g0`` and ``sf_ecc_g1``. Every other unit
-is mapped once and serves all of its instances. Inside a unit each submodule
-is mapped on its own and the unit is flattened afterwards, which keeps Yosys
-within memory on the scheduler.
+There are ten unit variants, one per unit, and ``sf_ecc`` is mapped once like
+every other unit. Each variant serves all of the unit's instances. Inside a
+unit each submodule is mapped on its own and the unit is flattened afterwards,
+which keeps Yosys within memory on the scheduler.
 
 Buffering first puts a ``BUFx2`` on every unit port (``buffer_ports``) and
 then builds buffer trees on high-fanout nets (``repair_design

@@ -70,6 +70,13 @@ def collect():
     names = [entry[1] for entry in core + ras]
     if len(set(names)) != len(names):
         raise SystemExit("register names are not unique")
+    widths = {(entry[1], fname): width for entry in core + ras for fname, _, width, _, _ in entry[4]}
+    for (name, fname), values in sf_regs.FIELD_VALUES.items():
+        if (name, fname) not in widths:
+            raise SystemExit(f"values given for {name}.{fname}, which does not exist")
+        for value_name, value in values:
+            if value >> widths[(name, fname)]:
+                raise SystemExit(f"{name}.{fname} value {value_name} does not fit the field")
     return core, ras
 
 
@@ -81,13 +88,15 @@ def c_define(lines, name, value):
     lines.append(f"#define {name:<40} {value}")
 
 
-def c_fields(lines, prefix, fields, suffix="u"):
+def c_fields(lines, prefix, fields, suffix="u", values=None):
     for fname, lsb, width, reset, _ in fields:
         c_define(lines, f"{prefix}_{fname}_SHIFT", f"{lsb}u")
         c_define(lines, f"{prefix}_{fname}_WIDTH", f"{width}u")
         c_define(lines, f"{prefix}_{fname}_MASK", f"0x{field_mask(lsb, width):08X}{suffix}")
         if reset is not None:
             c_define(lines, f"{prefix}_{fname}_RESET", f"0x{reset:X}u")
+        for value_name, value in (values or {}).get(fname, []):
+            c_define(lines, f"{prefix}_{fname}_{value_name}", f"{value}u")
 
 
 def header_text(core, ras):
@@ -122,7 +131,8 @@ def header_text(core, ras):
                 c_define(lines, f"SF_{name}_OFFSET(i)", f"(SF_{name}_BASE + 4u * (i))")
                 c_define(lines, f"SF_{name}_INDEX({', '.join(args)})", f"({expr})")
             c_define(lines, f"SF_{name}_RESET", f"0x{register_reset(fields):08X}u")
-            c_fields(lines, f"SF_{name}", fields)
+            values = {fname: sf_regs.FIELD_VALUES.get((name, fname), []) for fname, *_ in fields}
+            c_fields(lines, f"SF_{name}", fields, values=values)
 
     lines += ["", "/* Init-list entry, 64 bits */"]
     init_fields = [(name, lsb, width, None, text) for name, lsb, width, text in sf_regs.INIT_FIELDS]
@@ -197,13 +207,16 @@ Bus behaviour
 
 A register or init-list access is held with ``pready`` low for three wait
 states, so the read multiplexers and the RAS sub-bus each get a registered
-stage. A partial write to the RAS window takes six. An access answered with
-``pslverr`` takes two, and so does a ``CHAN_CMD`` write of HEALTHY while
-``CTRL.ENABLE`` is set, which is ignored. The testbench must accept any number
-of wait states.
+stage. A partial write to the RAS window takes six. An access to an address
+from 0x2800 up or to the init-list window while ``STATUS.INIT_BUSY`` is set is
+answered with ``pslverr`` after two wait states. A ``CHAN_CMD`` write of
+HEALTHY while ``CTRL.ENABLE`` is set also takes two, and is ignored without an
+error. A hole in the core or RAS window takes three, like any access there.
+The testbench must accept any number of wait states.
 
 ``paddr[1:0]`` is ignored. A write with some ``pstrb`` bits clear changes only
-the enabled bytes, in every window. ``pprot`` is ignored.
+the enabled bytes, in every window. ``pprot`` is ignored. Unused bits of a
+register read as zero, and writes to them are ignored.
 
 The access types are:
 

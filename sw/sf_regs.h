@@ -360,7 +360,7 @@
 #define SF_TIMING_FAW_CYCLES_MASK                0x000000FFu
 #define SF_TIMING_FAW_CYCLES_RESET               0x4u
 
-/* TIMING_CCD_S: Active timing: column to column, other bank group, same rank (RO) */
+/* TIMING_CCD_S: Active timing: RD to RD or WR to WR, other bank group, same rank (RO) */
 #define SF_TIMING_CCD_S_OFFSET                   0x011Cu
 #define SF_TIMING_CCD_S_RESET                    0x00000001u
 #define SF_TIMING_CCD_S_CYCLES_SHIFT             0u
@@ -592,7 +592,7 @@
 #define SF_SHADOW_FAW_CYCLES_MASK                0x000000FFu
 #define SF_SHADOW_FAW_CYCLES_RESET               0x4u
 
-/* SHADOW_CCD_S: Shadow timing: column to column, other bank group, same rank (RW) */
+/* SHADOW_CCD_S: Shadow timing: RD to RD or WR to WR, other bank group, same rank (RW) */
 #define SF_SHADOW_CCD_S_OFFSET                   0x021Cu
 #define SF_SHADOW_CCD_S_RESET                    0x00000001u
 #define SF_SHADOW_CCD_S_CYCLES_SHIFT             0u
@@ -1237,6 +1237,14 @@
 #define SF_LOG_INFO_TYPE_WIDTH                   3u
 #define SF_LOG_INFO_TYPE_MASK                    0x00000700u
 #define SF_LOG_INFO_TYPE_RESET                   0x0u
+#define SF_LOG_INFO_TYPE_ERR_CE                  0u
+#define SF_LOG_INFO_TYPE_ERR_UE                  1u
+#define SF_LOG_INFO_TYPE_ERR_MISMATCH            2u
+#define SF_LOG_INFO_TYPE_ERR_ORPHAN_DATA         3u
+#define SF_LOG_INFO_TYPE_ERR_ALERT               4u
+#define SF_LOG_INFO_TYPE_ERR_CHAN_KILL           5u
+#define SF_LOG_INFO_TYPE_ERR_MARK                6u
+#define SF_LOG_INFO_TYPE_ERR_REBUILD             7u
 #define SF_LOG_INFO_SOURCE_SHIFT                 12u
 #define SF_LOG_INFO_SOURCE_WIDTH                 2u
 #define SF_LOG_INFO_SOURCE_MASK                  0x00003000u

@@ -12,7 +12,7 @@ TIMING_FIELDS = [
     ("RRD_S", 1, "ACT to ACT, other bank group, same rank"),
     ("RRD_L", 2, "ACT to ACT, same bank group"),
     ("FAW", 4, "window holding at most four ACTs per rank"),
-    ("CCD_S", 1, "column to column, other bank group, same rank"),
+    ("CCD_S", 1, "RD to RD or WR to WR, other bank group, same rank"),
     ("CCD_L", 2, "RD to RD, same bank group"),
     ("CCD_L_WR", 8, "WR to WR, same bank group"),
     ("WTR_S", 9, "WR to RD, other bank group, same rank"),
@@ -72,6 +72,17 @@ def _timing_regs(base, name, access, description):
                      [("CYCLES", 0, width, reset, "controller cycles")]))
     return regs
 
+
+# LOG_INFO.TYPE values (err_type_e)
+LOG_TYPES = [
+    ("ERR_CE", 0), ("ERR_UE", 1), ("ERR_MISMATCH", 2), ("ERR_ORPHAN_DATA", 3),
+    ("ERR_ALERT", 4), ("ERR_CHAN_KILL", 5), ("ERR_MARK", 6), ("ERR_REBUILD", 7),
+]
+
+# Named values of a field, written to the header as SF_<register>_<field>_<name>
+FIELD_VALUES = {
+    ("LOG_INFO", "TYPE"): LOG_TYPES,
+}
 
 REGISTERS = [
     ("CTRL", 0x000, "RW", "Global control", [
@@ -234,7 +245,7 @@ RAS_REGISTERS = [
         ("GROUP", 0, 1, 0, "group"),
         ("CHAN", 1, 3, 0, "channel"),
         ("DEV", 4, 4, 0, "device"),
-        ("TYPE", 8, 3, 0, "err_type_e"),
+        ("TYPE", 8, 3, 0, "err_type_e: " + ", ".join(f"{value} {name}" for name, value in LOG_TYPES)),
         ("SOURCE", 12, 2, 0, "0 host, 1 patrol scrub, 2 demand scrub, 3 rebuild"),
         ("VALID", 31, 1, 0, "the log holds an entry"),
     ]),

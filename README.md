@@ -81,23 +81,25 @@ Every figure below comes from the top-level and unit runs of the `.ci/run` of
 the current tree on an eight-core machine (the same runs as `make test`, built
 with coverage on), except where the last column names another target.
 Top-level runs use DDR5-6400 with 16 Gb devices unless the test draws a
-parameter set.
+parameter set. The top-level throughput tests map the group to line address
+bit 0, the bank group to bits 1 to 3, the column to bits 4 to 10 and the bank
+to bits 11 and 12, followed by the row and rank bits, with no bank hashing.
 
 | Result | Target | Value | Measured by |
 |---|---|---|---|
-| Sequential single-ID read stream, data-bus use per group | at least 85% | 94.2% and 94.2% | `make test` (test_dr2_same_id) |
-| Sequential reads, writes and a mix of two reading and two writing ports | at least 85% | 98.5%, 100.0% and 89.6% | `make test` (test_seq_throughput) |
-| Random closed-page lines for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.6% to 87.1%, 87.7% to 89.2% and 87.5% to 89.0% over three seeds each, the lowest group at 85.5% | `make test` (test_random_closed_page) |
-| Random closed-page lines, scheduler alone, 1, 2 and 4 ranks | at least 85% | 97.0%, 97.3% and 96.2% | `make test` (sched_unit) |
-| All four ports reading and writing at full rate | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
-| The same mix with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.878, with the walk at 0.2515 and 0.2515 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
-| Degraded throughput against healthy, saturated reads | within 2% | 100.7% (garbage channel killed), 101.7% (stuck alert), 99.8% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
+| Sequential single-ID read stream over 2,048 consecutive lines (one row of one bank in every bank group), data-bus use per group | at least 85% | 94.2% and 94.2% | `make test` (test_dr2_same_id) |
+| Sequential reads and writes of lines 0 to 4095 (row 0 of banks 0 and 1 in every bank group), and a mix of two ports reading those lines while two write lines 4096 to 8191 (row 0 of banks 2 and 3) | at least 85% | 98.5%, 100.0% and 89.6% | `make test` (test_seq_throughput) |
+| Random closed-page reads of 4,096 lines drawn over the whole population, for 1, 2 and 4 ranks, share of the lesser of the activate bound and one line per cycle, over eight refresh intervals | at least 85% on every seed | 86.6% to 87.1%, 87.7% to 89.2% and 87.5% to 89.0% over three seeds each, the lowest group at 85.5% | `make test` (test_random_closed_page) |
+| Random closed-page reads, scheduler alone, 1, 2 and 4 ranks, to a random rank, bank group, bank and column in 64 rows per bank | at least 85% | 97.0%, 97.3% and 96.2% | `make test` (sched_unit) |
+| All four ports reading and writing at full rate, each port reading every fourth line of lines 0 to 4095 (row 0 of banks 0 and 1 in every bank group) and writing every fourth line of lines 4096 to 8191 (row 0 of banks 2 and 3) | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
+| The same mix on the same lines with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.878, with the walk at 0.2515 and 0.2515 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
+| Degraded throughput against healthy, saturated random reads of 512 lines | within 2% | 100.7% (garbage channel killed), 101.7% (stuck alert), 99.8% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
-| Beyond-design trials flagged uncorrectable | at least 99.9% of 100,000 | 99.984% of 100,000 through the ports (seed 91, 16 misses listed); 99.980% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| Beyond-design trials flagged uncorrectable: two failed devices in one channel while another channel is dead, the dead channel killed by firmware in half of the trials and in service in the other half, where it returns random bursts, all zeros, all ones, no data or the bursts of other lines | at least 99.9% of 100,000 | 99.984% of 100,000 through the ports (seed 91, 16 misses listed); 99.980% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
-| Rebuild progress against programmed share, saturated random host traffic | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
+| Rebuild progress against programmed share, saturated host traffic to 64 random columns of one random row in every bank | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | -345.2 ps inside the scheduler, with 2,556 failing endpoints in each of its two instances and the scheduler at 2,015,123 cells with the pick in two levels; the linked block with the schedulers as timing models at +83.4 ps with no failing endpoint; 6,107,148 cells in the block | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below) | `make pnr` |
 
