@@ -468,8 +468,14 @@ request on the same queue side hits the open row.
 Ranks
 =====
 
-A rank command is chosen per rank from the refresh demand, the self-refresh
-request and the quiesce request, most urgent first.
+A rank can have several forced items at once: an urgent RFM, an urgent REF, a
+self-refresh request and a quiesce, in that order of urgency. Each of them
+blocks the banks it covers, so the block of a rank is the union of all of them,
+and each cycle the rank command goes to the first item that has a command
+ready. For example, with same-bank refresh an urgent RFMsb of bank index 2
+that waits for RP does not let ACTs reach bank index 0 of an urgent REFsb, and
+the PREsb of index 0 can go out in the meantime. When nothing is forced, the
+rank serves at most one REF or RFM that is due, or a pull-in.
 
 * An urgent REF or RFM blocks ACTs and column commands to the banks it covers,
   sends PREab (or PREsb for the bank index) as soon as RAS, RTP, WR and PPD
@@ -510,7 +516,14 @@ has retired.
 
 A quiesce blocks ACTs and column commands, closes every open bank with PREab,
 and raises ``quiesce_ack_o`` once every bank is closed, no entry is issued and
-unretired, and the pick pipeline is empty. While the acknowledge is high no
+unretired, the pick pipeline is empty, no retry is running and every row
+command has retired. The queue entries hold the column commands until they
+retire, but no entry holds a PRE, REF or RFM, so the acknowledge waits until
+33 cycles have passed since the last row command. That is past its latest
+retirement at the largest legal CA_WINDOW (32), because the scheduler does not
+see the programmed window. A retry freezes retirement, but it returns every
+command still held before the picks resume, and the acknowledge also waits for
+that. While the acknowledge is high no
 command is picked. ``banks_closed_i`` marks the banks of every rank that is not
 in power-down or self-refresh closed, and treats that moment as their PRE.
 ``pick_stop_i`` in cycle n gives NOP slots from cycle n+1, and the pick resumes
@@ -767,10 +780,10 @@ with a channel killed, as the latency table of the interface specification
 gives.
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 42 fixed seeds with ``+verilator+rand+reset+2``, the last seven on
+and runs 47 fixed seeds with ``+verilator+rand+reset+2``, the last seven on
 two more models with the layout's reduced depths, three of them with one rank
-held. The sparse, ``fresh``, ``switch`` and throughput runs take 20,000
-cycles, the random and reduced runs 14,000, the retry, ``retry_write``,
+held. The sparse, ``fresh``, ``switch``, ``urgent`` and throughput runs take
+20,000 cycles, the random, ``quiesce`` and reduced runs 14,000, the retry, ``retry_write``,
 ``collide``, ``late_enable``, ``aged``, ``onebg``, ``behind`` and ``turn``
 runs 10,000 and ``wb_wrap_28`` 70,000.
 The two ``sparse`` runs send a read every 12 cycles and a write every 25 on
@@ -871,13 +884,26 @@ column command that follows the last command of the other mode to its bank
 at exactly WTR_L or RTW, and refresh closes within RTP plus two cycles of a
 RD to a bank they close, and they fail unless both happen.
 
+The two ``urgent`` runs send closed-page reads (60% of the cycles) and writes
+(30%) to three rows in each of bank indices 0 to 3 of bank group 0, with
+same-bank refresh, a REFI of 544 cycles, ``postpone_max`` 1, no pull-in and
+``hot_threshold`` 21, so hot-row RFMsb become urgent beside urgent REFsb of
+other bank indices. The bench fails on an ACT to a bank index that an urgent
+REF or RFM of its rank has covered in both of the two cycles before, and when
+no urgent REF met an urgent RFM of another bank index. The ``quiesce`` runs are
+random runs that quiesce every 600 cycles, ``quiesce_retry_58`` also with a
+retry about every 300 cycles. At each acknowledge the bench fails when a column
+or row command is still unretired in its model of the issue stage, or when a
+retry is running. The model retires a row command ``ca_window`` cycles after
+the PHY, with ``ca_window`` drawn from 2 to ``alert_window``.
+
 We also ran ``switch_51`` on a copy of the tree with the rank-switch hold
 removed. Its walk reads then waited up to 4,917 cycles and its rank-1 host
 reads up to 10,980, against 103 and 230 on the tree.
 
-All 42 runs end with zero timing violations and zero scoreboard errors, every
+All 47 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
-acknowledge every bank was closed and no column command was unretired. The
+acknowledge every bank was closed and no column or row command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four
 banks and the DDR5-6400 timing set.
 
@@ -909,6 +935,9 @@ Run                 Measure                                          Result
                     cycles held for a rank switch                    1,086
 ``turn_52``         picks at a mode turn, refresh closes near a RD   24, 7
 ``turn_53``         the same                                         56, 13
+``urgent_54``       cycles with an urgent REFsb and an urgent RFMsb  43
+                    of another bank index in one rank
+``urgent_55``       the same                                         89
 =================== ================================================ ==========
 
 Before this change, with stage 2 in a single level, the bench gave 0.970, 0.962, 0.755, 0.957,

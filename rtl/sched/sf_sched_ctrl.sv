@@ -144,14 +144,37 @@ module sf_sched_ctrl
 
   assign pick_enable_o = running_i && !pick_stop_i && stall_q == '0 && !quiesce_ack_q;
 
+  // Row commands in flight. The queue entries cover the column commands until they retire, but
+  // nothing holds a PRE, REF or RFM, so we wait until the last row command is past the latest
+  // retirement that any legal CA_WINDOW (2 to 32) gives it. A retry freezes retirement, and the
+  // wait for the end of the pick stop covers that, because the retry returns every command still
+  // held before it lets the picks go.
+  localparam int unsigned CaWindowMax = 32;
+  localparam int unsigned RowWaitWidth = $clog2(CaWindowMax + 2);
+
+  logic [RowWaitWidth-1:0] row_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_wait_q <= '0;
+    end else if (row_q_i.valid) begin
+      row_wait_q <= RowWaitWidth'(CaWindowMax + 1);
+    end else if (row_wait_q != '0) begin
+      row_wait_q <= row_wait_q - 1'b1;
+    end
+  end
+
+  logic quiesce_done;
+
+  assign quiesce_done = &all_closed_i && pipe_empty_i && !issued_i && !retire_i
+                     && !col_pick_valid_i && !row_pick_valid_i && row_wait_q == '0
+                     && !pick_stop_i && stall_q == '0 && (!join_i || join_awake);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiesce_ack_q <= 1'b0;
     end else begin
-      quiesce_ack_q <= quiesce_req_i && (quiesce_ack_q
-                    || (&all_closed_i && pipe_empty_i && !issued_i && !retire_i
-                        && !col_pick_valid_i && !row_pick_valid_i
-                        && (!join_i || join_awake)));
+      quiesce_ack_q <= quiesce_req_i && (quiesce_ack_q || quiesce_done);
     end
   end
 
@@ -217,5 +240,36 @@ module sf_sched_ctrl
                    !enable_i && row_q_i.valid && row_q_i.cmd.op inside {ROW_PDE, ROW_SRE}, clk_i,
                    rst_ni)
   `SF_COVER(QuiesceAck, quiesce_ack_q, clk_i, rst_ni)
+  `SF_COVER(QuiesceWaitsForRows,
+            quiesce_req_i && !quiesce_ack_q && row_wait_q != '0 && &all_closed_i && !issued_i,
+            clk_i, rst_ni)
+
+  // A row command that reached the PHY in cycle t retires by t + CA_WINDOW unless a retry
+  // returns it, so the acknowledge may rise only past that point and never out of a retry
+`ifndef SYNTHESIS
+  int unsigned since_row;
+  logic        ack_prev;
+  logic        stop_prev;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_row <= CaWindowMax + 2;
+      ack_prev  <= 1'b0;
+      stop_prev <= 1'b1;
+    end else begin
+      if (row_q_i.valid) begin
+        since_row <= 0;
+      end else if (since_row < CaWindowMax + 2) begin
+        since_row <= since_row + 1;
+      end
+      ack_prev  <= quiesce_ack_q;
+      stop_prev <= pick_stop_i || banks_closed_i || requeue_i;
+    end
+  end
+
+  `SF_ASSERT_NEVER(AckWithRowUnretired, quiesce_ack_q && !ack_prev && since_row <= CaWindowMax,
+                   clk_i, rst_ni)
+  `SF_ASSERT_NEVER(AckOutOfRetry, quiesce_ack_q && !ack_prev && stop_prev, clk_i, rst_ni)
+`endif
 
 endmodule

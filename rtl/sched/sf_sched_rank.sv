@@ -62,6 +62,16 @@ module sf_sched_rank
     TGT_CLOSE = 3'd4
   } target_e;
 
+  // One piece of rank work and the banks it covers
+  typedef struct packed {
+    logic                 valid;
+    target_e              target;
+    logic                 same_bank;
+    logic [BankWidth-1:0] bank;
+  } work_t;
+
+  localparam int unsigned NumWork = 4;
+
   localparam int unsigned IdleWidth = 12;
 
   logic [MaxRanks-1:0]                in_pd_q;
@@ -83,16 +93,15 @@ module sf_sched_rank
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int unsigned r = 0; r < MaxRanks; r++) begin
-      refresh_req_t                 req;
-      target_e                      target;
-      logic                         forced;
-      logic                         same_bank;
-      logic         [BankWidth-1:0] sb_bank;
-      rank_level_e                  level;
-      logic                         busy;
-      logic                         wake;
-      logic                         present;
-      logic                         sr_want;
+      refresh_req_t               req;
+      work_t        [NumWork-1:0] work;
+      logic                       forced;
+      rank_level_e                level;
+      logic                       busy;
+      logic                       wake;
+      logic                       present;
+      logic                       sr_want;
+      logic                       taken;
 
       req = refresh_req_i[r];
       busy = rank_busy_i[r];
@@ -111,48 +120,68 @@ module sf_sched_rank
       blk_act_sb_d[r] = '0;
       blk_cas_rank_d[r] = 1'b0;
       blk_cas_sb_d[r] = '0;
+      taken = 1'b0;
 
-      // What the rank has to do, most urgent first
-      target = TGT_NONE;
-      forced = 1'b0;
-      same_bank = 1'b0;
-      sb_bank = '0;
-      level = RANK_NONE;
-      if (req.rfm_urgent) begin
-        target    = TGT_RFM;
-        forced    = 1'b1;
-        same_bank = req.rfm_same_bank;
-        sb_bank   = req.rfm_bank;
-        level     = RANK_FORCED;
-      end else if (req.ref_urgent) begin
-        target    = TGT_REF;
-        forced    = 1'b1;
-        same_bank = req.ref_same_bank;
-        sb_bank   = req.ref_bank;
-        level     = RANK_FORCED;
-      end else if (sr_want) begin
-        target = TGT_SR;
-        forced = 1'b1;
-        level  = RANK_FORCED;
-      end else if (quiesce_i) begin
-        target = TGT_CLOSE;
-        forced = 1'b1;
-        level  = RANK_FORCED;
-      end else if (req.rfm_due) begin
-        target    = TGT_RFM;
-        same_bank = req.rfm_same_bank;
-        sb_bank   = req.rfm_bank;
-        level     = RANK_NORMAL;
-      end else if (req.ref_due) begin
-        target    = TGT_REF;
-        same_bank = req.ref_same_bank;
-        sb_bank   = req.ref_bank;
-        level     = RANK_NORMAL;
-      end else if (req.ref_pullin && !busy) begin
-        target    = TGT_REF;
-        same_bank = req.ref_same_bank;
-        sb_bank   = req.ref_bank;
-        level     = RANK_LOW;
+      // Forced work, most urgent first
+      work = '0;
+      work[0] = '{
+          valid: req.rfm_urgent,
+          target: TGT_RFM,
+          same_bank: req.rfm_same_bank,
+          bank: req.rfm_bank
+      };
+      work[1] = '{
+          valid: req.ref_urgent,
+          target: TGT_REF,
+          same_bank: req.ref_same_bank,
+          bank: req.ref_bank
+      };
+      work[2] = '{valid: sr_want, target: TGT_SR, same_bank: 1'b0, bank: '0};
+      work[3] = '{valid: quiesce_i, target: TGT_CLOSE, same_bank: 1'b0, bank: '0};
+      forced = work[0].valid || work[1].valid || work[2].valid || work[3].valid;
+      level = forced ? RANK_FORCED : RANK_NONE;
+
+      // Otherwise one refresh or RFM that is due
+      if (!forced) begin
+        if (req.rfm_due) begin
+          work[0] = '{
+              valid: 1'b1,
+              target: TGT_RFM,
+              same_bank: req.rfm_same_bank,
+              bank: req.rfm_bank
+          };
+          level = RANK_NORMAL;
+        end else if (req.ref_due) begin
+          work[0] = '{
+              valid: 1'b1,
+              target: TGT_REF,
+              same_bank: req.ref_same_bank,
+              bank: req.ref_bank
+          };
+          level = RANK_NORMAL;
+        end else if (req.ref_pullin && !busy) begin
+          work[0] = '{
+              valid: 1'b1,
+              target: TGT_REF,
+              same_bank: req.ref_same_bank,
+              bank: req.ref_bank
+          };
+          level = RANK_LOW;
+        end
+      end
+
+      // Every forced item blocks the banks it covers, also while the rank is asleep, so the
+      // blocks are in place in the cycle the rank wakes
+      for (int unsigned w = 0; w < NumWork; w++) begin
+        if (present && forced && work[w].valid) begin
+          if (work[w].same_bank) begin
+            blk_act_sb_d[r][work[w].bank] = 1'b1;
+            blk_cas_sb_d[r][work[w].bank] = 1'b1;
+          end else begin
+            blk_act_rank_d[r] = 1'b1;
+            blk_cas_rank_d[r] = 1'b1;
+          end
+        end
       end
 
       if (!present) begin
@@ -165,34 +194,42 @@ module sf_sched_rank
         if (wake && exit_ok_i[r] && any_ok_i[r]) begin
           power_d[r].op = ROW_PDX;
         end
-      end else if (target != TGT_NONE && same_bank) begin
-        cmd_d[r].bank = sb_bank;
-        if (sb_closed_i[r][sb_bank]) begin
-          if (sb_act_ok_i[r][sb_bank] && any_ok_i[r] && ref_ok_i[r]) begin
-            cmd_d[r].op = (target == TGT_RFM) ? ROW_RFMSB : ROW_REFSB;
-            level_d[r]  = level;
+      end else if (work != '0) begin
+        // The rank command goes to the first item that has one this cycle, so the close of a
+        // later item is not held up while an earlier one waits for its timing
+        for (int unsigned w = 0; w < NumWork; w++) begin
+          if (work[w].valid && !taken && work[w].same_bank) begin
+            if (sb_closed_i[r][work[w].bank]) begin
+              if (sb_act_ok_i[r][work[w].bank] && any_ok_i[r] && ref_ok_i[r]) begin
+                cmd_d[r].op   = (work[w].target == TGT_RFM) ? ROW_RFMSB : ROW_REFSB;
+                cmd_d[r].bank = work[w].bank;
+                taken         = 1'b1;
+              end
+            end else if ((forced || !busy) && sb_pre_ok_i[r][work[w].bank]) begin
+              cmd_d[r].op   = ROW_PRESB;
+              cmd_d[r].bank = work[w].bank;
+              taken         = 1'b1;
+            end
+          end else if (work[w].valid && !taken) begin
+            if (all_closed_i[r]) begin
+              if (all_act_ok_i[r] && any_ok_i[r] && ref_ok_i[r]) begin
+                if (work[w].target == TGT_SR) begin
+                  power_d[r].op = ROW_SRE;
+                  taken         = 1'b1;
+                end else if (work[w].target != TGT_CLOSE) begin
+                  cmd_d[r].op = (work[w].target == TGT_RFM) ? ROW_RFMAB : ROW_REFAB;
+                  taken       = 1'b1;
+                end
+              end
+            end else if ((forced || !busy) && preab_ok_i[r]) begin
+              cmd_d[r].op = ROW_PREAB;
+              taken       = 1'b1;
+            end
           end
-        end else if ((forced || !busy) && sb_pre_ok_i[r][sb_bank]) begin
-          cmd_d[r].op = ROW_PRESB;
-          level_d[r]  = level;
         end
-        blk_act_sb_d[r][sb_bank] = forced;
-        blk_cas_sb_d[r][sb_bank] = forced;
-      end else if (target != TGT_NONE) begin
-        if (all_closed_i[r]) begin
-          if (target == TGT_SR && all_act_ok_i[r] && any_ok_i[r] && ref_ok_i[r]) begin
-            power_d[r].op = ROW_SRE;
-          end else if (target != TGT_CLOSE && target != TGT_SR && all_act_ok_i[r] && any_ok_i[r]
-                       && ref_ok_i[r]) begin
-            cmd_d[r].op = (target == TGT_RFM) ? ROW_RFMAB : ROW_REFAB;
-            level_d[r]  = level;
-          end
-        end else if ((forced || !busy) && preab_ok_i[r]) begin
-          cmd_d[r].op = ROW_PREAB;
-          level_d[r]  = level;
+        if (cmd_d[r].op != ROW_NOP) begin
+          level_d[r] = level;
         end
-        blk_act_rank_d[r] = forced;
-        blk_cas_rank_d[r] = forced;
       end else if (enable_i && sched_cfg_i.pd_idle != '0 && idle_q[r] >= sched_cfg_i.pd_idle && !busy
                    && any_ok_i[r]) begin
         // Precharge power-down, so a retry never has to close a rank that is asleep
@@ -281,6 +318,45 @@ module sf_sched_rank
   assign rank_active_o  = ~in_pd_q & ~in_sr_q;
   assign self_refresh_o = in_sr_q;
 
+  // No new ACT to a bank index that an urgent REF or RFM of its rank covers. The block takes a
+  // cycle to register and the pick another, so an ACT picked before that may still go.
+`ifndef SYNTHESIS
+  logic [MaxRanks-1:0][MaxBanks-1:0] urgent_cover;
+  logic [MaxRanks-1:0][MaxBanks-1:0] urgent_cover_q;
+  logic [MaxRanks-1:0][MaxBanks-1:0] urgent_cover_qq;
+
+  always_comb begin
+    urgent_cover = '0;
+    for (int unsigned r = 0; r < MaxRanks; r++) begin
+      for (int unsigned k = 0; k < MaxBanks; k++) begin
+        if (refresh_req_i[r].rfm_urgent && (!refresh_req_i[r].rfm_same_bank
+                                            || refresh_req_i[r].rfm_bank == BankWidth'(k))) begin
+          urgent_cover[r][k] = 1'b1;
+        end
+        if (refresh_req_i[r].ref_urgent && (!refresh_req_i[r].ref_same_bank
+                                            || refresh_req_i[r].ref_bank == BankWidth'(k))) begin
+          urgent_cover[r][k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_cover_q  <= '0;
+      urgent_cover_qq <= '0;
+    end else begin
+      urgent_cover_q  <= urgent_cover;
+      urgent_cover_qq <= urgent_cover_q;
+    end
+  end
+
+  `SF_ASSERT_NEVER(
+      ActToUrgentBank,
+      row_pick_i.valid && row_pick_i.cmd.op == ROW_ACT && urgent_cover_q[row_pick_i.cmd.rank][row_pick_i.cmd.bank] && urgent_cover_qq[row_pick_i.cmd.rank][row_pick_i.cmd.bank],
+      clk_i, rst_ni)
+`endif
+
   `SF_ASSERT_NEVER(PowerStateBoth, |(in_pd_q & in_sr_q), clk_i, rst_ni)
   for (genvar r = 0; r < MaxRanks; r++) begin : g_power_assert
     `SF_ASSERT_NEVER(PowerCmdPicked, rank_cmd_o[r].op inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX},
@@ -288,5 +364,9 @@ module sf_sched_rank
   end
   `SF_COVER(SelfRefreshEntered, |in_sr_q, clk_i, rst_ni)
   `SF_COVER(PowerDownEntered, |in_pd_q, clk_i, rst_ni)
+  `SF_COVER(
+      RefreshBesideUrgentRfm,
+      refresh_req_i[0].ref_urgent && refresh_req_i[0].rfm_urgent && refresh_req_i[0].ref_same_bank && refresh_req_i[0].rfm_same_bank && refresh_req_i[0].ref_bank != refresh_req_i[0].rfm_bank,
+      clk_i, rst_ni)
 
 endmodule

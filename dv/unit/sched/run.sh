@@ -145,6 +145,19 @@ for seed in 52 53; do
   run "turn_${seed}" +mode=turn +seed=${seed} +verilator+seed+${seed} +cycles=10000
 done
 
+# Same-bank refresh at the postponement limit beside hot-row RFMs of other bank indices: no ACT to a
+# bank index that any urgent REF or RFM of the rank covers
+for seed in 54 55; do
+  run "urgent_${seed}" +mode=urgent +seed=${seed} +verilator+seed+${seed} +cycles=20000
+done
+
+# A quiesce every 600 cycles under random traffic, also beside retries: the acknowledge comes only
+# after every row command has retired or been returned
+for seed in 56 57; do
+  run "quiesce_${seed}" +mode=random +seed=${seed} +verilator+seed+${seed} +cycles=14000 +quiesce_every=600
+done
+run quiesce_retry_58 +mode=random +seed=58 +verilator+seed+58 +cycles=14000 +quiesce_every=600 +retry=300
+
 # Throughput: sequential lines, and random closed-page lines per rank count. These keep 20,000
 # cycles, because their figures still move between 10,000 and 20,000.
 run seq_read +mode=seq +seed=21 +verilator+seed+21 +cycles=20000

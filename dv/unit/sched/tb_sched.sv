@@ -101,6 +101,15 @@ module tb_sched
   // and urgent refresh, so picks to one bank meet a mode turn or a refresh close
   bit     turn;
   int     turn_pairs;
+  // +mode=urgent: closed-page reads and writes to three rows in each of four bank indices of bank
+  // group 0, with same-bank refresh at the postponement limit and hot-row RFMs, so that an urgent
+  // REF and an urgent RFM of other bank indices meet in one rank
+  bit     urgent;
+  int     urgent_beside;
+  bit [MaxRanks-1:0][MaxBanks-1:0] urgent_prev1;
+  bit [MaxRanks-1:0][MaxBanks-1:0] urgent_prev2;
+  // +quiesce_every=N: a quiesce every N cycles in any mode, held for 50 cycles after its acknowledge
+  int     quiesce_every;
   // Longest wait of a walk read in the switch mode, and of a host read past the age cap
   localparam int SwitchWaitMax = 256;
 
@@ -943,6 +952,41 @@ module tb_sched
     return a;
   endfunction
 
+  function automatic dram_addr_t urgent_addr();
+    dram_addr_t a;
+    a      = '0;
+    a.bank = BankWidth'($urandom % 4);
+    a.row  = RowWidth'($urandom % 3);
+    a.col  = ColWidth'($urandom % 128);
+    return a;
+  endfunction
+
+  // No ACT to a bank index that an urgent REF or RFM of its rank has covered for the two cycles
+  // before, the time the rank block takes to reach the pick
+  task automatic check_urgent_cover();
+    bit [MaxRanks-1:0][MaxBanks-1:0] now;
+    now = '0;
+    for (int r = 0; r < MaxRanks; r++) begin
+      for (int k = 0; k < MaxBanks; k++) begin
+        if (refresh_req[r].ref_urgent && (!refresh_req[r].ref_same_bank || refresh_req[r].ref_bank == k))
+          now[r][k] = 1'b1;
+        if (refresh_req[r].rfm_urgent && (!refresh_req[r].rfm_same_bank || refresh_req[r].rfm_bank == k))
+          now[r][k] = 1'b1;
+      end
+      if (refresh_req[r].ref_urgent && refresh_req[r].rfm_urgent && refresh_req[r].ref_same_bank
+          && refresh_req[r].rfm_same_bank && refresh_req[r].ref_bank != refresh_req[r].rfm_bank) begin
+        urgent_beside++;
+      end
+    end
+    if (row_cmd.op == ROW_ACT && urgent_prev1[row_cmd.rank][row_cmd.bank]
+        && urgent_prev2[row_cmd.rank][row_cmd.bank]) begin
+      fail($sformatf("ACT to rank %0d bg %0d bank %0d row %0d, whose bank index an urgent REF or RFM covers",
+                     row_cmd.rank, row_cmd.bg, row_cmd.bank, row_cmd.row));
+    end
+    urgent_prev2 = urgent_prev1;
+    urgent_prev1 = now;
+  endtask
+
   function automatic dram_addr_t seq_addr(input longint i);
     dram_addr_t a;
     longint     rest;
@@ -1112,6 +1156,7 @@ module tb_sched
             a.bg  = BgWidth'(3);
             a.row = RowWidth'($urandom % 2);
           end
+          if (urgent) a = urgent_addr();
         end
         wr_req_valid       = 1'b1;
         wr_req.addr        = a;
@@ -1189,6 +1234,7 @@ module tb_sched
             a.bg  = BgWidth'(3);
             a.row = RowWidth'($urandom % 2);
           end
+          if (urgent) a = urgent_addr();
         end
         rd_req_valid  = 1'b1;
         rd_line_now   = key(a);
@@ -1504,6 +1550,7 @@ module tb_sched
     observe_col();
     observe_drain();
     check_left_behind();
+    check_urgent_cover();
     if (aged) check_read_phase();
     if (wrap) check_wrap();
     // Write batches started by the write-back trigger alone, with reads eligible and nothing over age
@@ -1808,6 +1855,11 @@ module tb_sched
     mix = mode == "mix";
     aged = mode == "aged";
     onebg = mode == "onebg";
+    urgent = mode == "urgent";
+    urgent_beside = 0;
+    urgent_prev1 = '0;
+    urgent_prev2 = '0;
+    if (!$value$plusargs("quiesce_every=%d", quiesce_every)) quiesce_every = 0;
     wrap = mode == "wrap";
     wrap_phase = 0;
     wrap_phase_reads = 0;
@@ -1954,6 +2006,16 @@ module tb_sched
         rd_rate        = 40;
         wr_rate        = 40;
       end
+    end else if (urgent) begin
+      set_population(1, 3, 2);
+      random_timing(1'b1);
+      scfg.page_policy   = PAGE_CLOSED;
+      tim.refi           = 16'd544;
+      rcfg.postpone_max  = 4'd1;
+      rcfg.pullin_max    = 4'd0;
+      rcfg.hot_threshold = 16'd21;
+      rd_rate            = 60;
+      wr_rate            = 30;
     end else if (behind) begin
       set_population(1, 3, 2);
       random_timing(1'b1);
@@ -2062,10 +2124,16 @@ module tb_sched
       if (wrap) drive_wrap();
       // Quiesce once in mid-traffic: every bank closed and nothing unretired at the acknowledge
       if (mode == "random" && cyc == run_cycles / 2) quiesce_req = 1'b1;
+      if (quiesce_every > 0 && cyc % quiesce_every == 0) quiesce_req = 1'b1;
       if (quiesce_req && quiesce_ack) begin
         if (quiesce_held == 0) begin
           quiesces++;
           if (col_pipe.size() != 0) fail("quiesce acknowledged with column commands unretired");
+          if (row_pipe.size() != 0) begin
+            fail($sformatf("quiesce acknowledged with %0d row commands unretired, the first %s due in cycle %0d",
+                           row_pipe.size(), row_pipe[0].op.name(), row_due[0]));
+          end
+          if (retry_phase != 0) fail("quiesce acknowledged during a retry");
           for (int r = 0; r < MaxRanks; r++) begin
             for (int g = 0; g < MaxBankGroups; g++) begin
               for (int k = 0; k < MaxBanks; k++) begin
@@ -2120,6 +2188,9 @@ module tb_sched
     bound = 4.0 * num_ranks / real'(tim.faw);
     if (bound > 1.0) bound = 1.0;
     if (mode == "random" && quiesces == 0) fail("quiesce never acknowledged");
+    if (quiesce_every > 0 && quiesces < run_cycles / quiesce_every / 2) begin
+      fail($sformatf("%0d quiesces acknowledged, fewer than half of those asked for", quiesces));
+    end
     $display("RESULT mode=%s reads=%0d writes=%0d steps=%0d retries=%0d quiesces=%0d violations=%0d errors=%0d",
              mode, reads_sent, writes_sent, steps_sent, retries, quiesces, violations, errors);
     $display("RESULT worst_wait=%0d age_cap=%0d (%s)", worst_wait, scfg.age_cap, worst_what);
@@ -2157,6 +2228,10 @@ module tb_sched
       if (act_pairs_at_rrd_l == 0 || rd_pairs_at_ccd_l == 0 || closes_near_rd == 0) begin
         fail("the run did not reach ACT pairs at RRD_L, RD pairs at CCD_L and refresh closes behind a RD");
       end
+    end
+    if (urgent) begin
+      $display("RESULT urgent_ref_beside_urgent_rfm_cycles=%0d", urgent_beside);
+      if (urgent_beside == 0) fail("no urgent REF met an urgent RFM of another bank index");
     end
     if (fresh) begin
       $display("RESULT fresh_row_hits=%0d reads=%0d refreshes=%0d", fresh_hits, reads_sent, ref_count[0]);
