@@ -55,8 +55,9 @@ Leaky buckets and marks
 =======================
 
 A device bucket is charged once per line by an unmarked correction of that
-device, or by a suspect channel that names exactly one device
-(``multi_dev`` clear). Corrections of marked devices charge nothing. Each
+device, or by a rebuilt suspect channel that names exactly one unmarked device
+(``multi_dev`` clear). Such a line charges the device in place of the channel
+bucket. Corrections of marked devices charge nothing. Each
 group has a bank of 40 buckets per channel (rank times device), updated with
 one read, add and compare per cycle. A bucket that reaches
 ``RAS_DEV.THRESHOLD`` restarts from zero and, with ``RAS_CTRL.AUTO_MARK`` set,
@@ -92,10 +93,10 @@ example, take THRESHOLD 3 and a bucket that holds one count. Charged in its
 leak cycle it holds two, and the next charge takes a mark. Charged one cycle
 later it holds one, and the next charge does not.
 
-A channel bucket is charged by every suspect line and every missing burst of
-that channel, by every alert retry the channel started, and by device buckets
-over threshold with both marks used. It leaks one count every
-``RAS_CHAN.LEAK`` cycles. At ``RAS_CHAN.THRESHOLD`` it restarts from zero and,
+A channel bucket is charged by every suspect line that names no single device
+and every missing burst of that channel, by every alert retry the channel
+started, and by device buckets over threshold with both marks used. It leaks
+one count every ``RAS_CHAN.LEAK`` cycles. At ``RAS_CHAN.THRESHOLD`` it restarts from zero and,
 with ``RAS_CTRL.AUTO_KILL`` set, kills the channel when no other channel is
 killed. Otherwise the channel stays in service, the event is logged as
 ``ERR_ALERT`` and ``IRQ_STATUS.SECOND_CHAN`` is set. One bucket kill is made

@@ -259,14 +259,29 @@ module sf_ras
   // Channel buckets: suspect lines, missing data,
   // alert retries and device overflows with both marks taken
   logic [  NumGroups-1:0][ NumChannels-1:0] dev_full;
+  logic [  NumGroups-1:0][ NumChannels-1:0] dev_instead;
+  logic [  NumGroups-1:0][ NumChannels-1:0] chan_hit;
   logic [NumChannels-1:0][ChanIncWidth-1:0] chan_inc;
+
+  // A rebuilt suspect channel that names one unmarked device charges that device
+  // instead of the channel, so a second failing device behind one mark takes the
+  // second mark rather than killing the channel.
+  always_comb begin
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        dev_instead[g][c] = dev_hit[g][c] && event_q[g].suspect[c] && event_q[g].rebuilt[c];
+        chan_hit[g][c] = event_valid_q[g]
+                      && ((event_q[g].suspect[c] && !dev_instead[g][c])
+                          || event_q[g].chan_result[c] == CH_MISSING);
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
       chan_inc[c] = ChanIncWidth'(alert_retry_q[c]);
       for (int unsigned g = 0; g < NumGroups; g++) begin
-        chan_inc[c] += ChanIncWidth'(event_valid_q[g] && event_q[g].suspect[c]);
-        chan_inc[c] += ChanIncWidth'(event_valid_q[g] && event_q[g].chan_result[c] == CH_MISSING);
+        chan_inc[c] += ChanIncWidth'(chan_hit[g][c]);
         chan_inc[c] += ChanIncWidth'(dev_full[g][c]);
       end
     end
@@ -690,5 +705,20 @@ module sf_ras
   `SF_ASSERT(DevOffsetInRange, dev_read_q |-> dev_offset_q < 4'(NumDevices), clk_i, rst_ni)
   `SF_COVER(DemandAsked, demand_ask != '0, clk_i, rst_ni)
   `SF_COVER(RebuildEnd, rebuild_end_q.valid, clk_i, rst_ni)
+  `SF_COVER(SuspectNamesDevice, dev_instead != '0, clk_i, rst_ni)
+
+  // A rebuilt suspect channel naming one unmarked device charges that device only
+  for (genvar g = 0; g < NumGroups; g++) begin : g_assert_group
+    for (genvar c = 0; c < NumChannels; c++) begin : g_assert_chan
+      logic named_suspect;
+
+      assign named_suspect = event_valid_q[g] && event_q[g].suspect[c] && event_q[g].rebuilt[c]
+                          && !event_q[g].multi_dev[c] && event_q[g].corr_dev[c] < 4'(NumDevices)
+                          && !dev_marked[g][c];
+
+      `SF_ASSERT(NamedSuspectChargesDevice, named_suspect |-> dev_hit[g][c], clk_i, rst_ni)
+      `SF_ASSERT(NamedSuspectSparesChannel, named_suspect |-> !chan_hit[g][c], clk_i, rst_ni)
+    end
+  end
 
 endmodule
