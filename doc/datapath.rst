@@ -42,9 +42,10 @@ Encoder
 Symbol d of codeword w is at polynomial degree 9 - d, so its locator is
 ``X_d = alpha^(9-d)``. The check symbols are a fixed linear function of the 64
 data bits, so sf_ecc_enc computes each of the 16 check bits as the parity of
-the data bits under one mask (``CheckRows``). The key ``k(c, w) = h * C[c] *
-D[w]`` is a product of the hash with a constant, which is again one 8x8 bit
-matrix per channel and codeword (``KeyRows``). A poisoned line uses ``h = 0``.
+the data bits under one mask (``CheckRows``). The key ``k(c, w) = h(w) * C[c]``
+is the codeword's hash byte times a constant of the channel, which is one 8x8
+bit matrix per channel (``KeyRows``), the same for all eight codewords. A
+poisoned line uses a hash byte of zero in every codeword.
 
 Decoder
 =======
@@ -233,7 +234,11 @@ single           2550    every symbol value at every position of every
 one_mark         100     one mark, failure on the marked or another device
 two_marks        225     both marked devices failing, every pair, every channel
 key              90      zero, all-ones and misdirected bursts, up to one mark
-key_hash         255     the same for every hash value
+key_hash         128     the same for every hash byte of every codeword, the
+                         misdirected burst differing in that codeword only
+neighbour        72      burst of the neighbouring line (column 0 and 1,
+                         adjacent column, bank, bank group, row, rank) on one
+                         channel or on all five, no mark or one mark
 poison           6       poisoned line read back
 dead             100     dead channel as erase mask, garbage, zeros or missing
 dead_plus_one    400     dead channel and one failed device elsewhere
@@ -246,6 +251,11 @@ beyond           300     two unmarked failed devices and a dead channel
 random           1200    random marks, symbol errors, device failures, masks
 ================ ======= ======================================================
 
+For a burst written at one address and read at another, the generator checks
+that the channel is UE in exactly the codewords whose hash bytes differ (at
+least one), so the channel is suspect and is rebuilt from parity. A whole
+stripe of the neighbouring line makes every channel suspect and reads UE.
+
 After the vectors the bench resets the block with lines in every stage and
 checks that nothing comes out afterwards. It then runs the beyond-design
 trials through the write path: a random line is encoded, one channel is
@@ -257,11 +267,11 @@ whether its data was still correct.
 ============================= ================================================
 Run                           Result
 ============================= ================================================
-Vectors                       253 encoder lines and 5606 stripes, no mismatch
+Vectors                       253 encoder lines and 5551 stripes, no mismatch
 Reset with lines in flight    no output afterwards
-Beyond-design trials          40000 of 40000 flagged UE (100.000%), run with
-                              ``ECC_TRIALS=40000``
-Run time                      323 s on an eight-core machine shared with
+Beyond-design trials          399,997 of 400,000 flagged UE (99.999%), the
+                              three others with correct data
+Run time                      209 s on an eight-core machine shared with
                               several other builds
 ============================= ================================================
 

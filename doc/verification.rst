@@ -414,9 +414,13 @@ maint/cover      dirty drops (during the wait and  smtbmc bitwuzla   12 cycles  
                  in the drain cycle), poison
                  write-back and slot reuse are
                  reachable
-ecc/single       one failed device corrected in    smtbmc bitwuzla   5 cycles      PASS
+ecc/single       one failed device corrected in    smtbmc bitwuzla   6 cycles      no result
                  every codeword
-ecc/marks        two marked devices corrected      smtbmc bitwuzla   5 cycles      PASS
+ecc/marks        two marked devices corrected      smtbmc bitwuzla   6 cycles      no result
+ecc/key_data     burst read at another address is  smtbmc bitwuzla   6 cycles      no result
+                 UE exactly where the hash bytes
+                 differ, up to one mark (channel 1)
+ecc/key_parity   the same for the parity channel   smtbmc bitwuzla   6 cycles      no result
 replay/col       replay buffer neither drops nor   abc pdr           unbounded,    PASS
                  duplicates a column command                         depth 4
 replay/row       same for a REF, RFM or            abc pdr           unbounded,    PASS
@@ -426,7 +430,7 @@ replay/player    same for an init-list command     abc pdr           unbounded, 
 replay/cover     a watched command retires, and    smtbmc yices      12 cycles     PASS
                  one comes back from a sweep
 tb_formal_maint  dirty check as SVA                Verilator         50,000 cycles PASS
-tb_formal_ecc    decoder properties as SVA         Verilator         20,000 cycles PASS
+tb_formal_ecc    decoder and key properties as SVA Verilator         20,000 cycles PASS
 tb_formal_replay replay properties as SVA,         Verilator         120,000       PASS
                  depth 8                                             cycles
 ================ ================================= ================= ============= ======
@@ -544,7 +548,7 @@ model check.
 Channel decoder
 ---------------
 
-``sf_formal_ecc`` encodes a free 512-bit burst with a free address hash
+``sf_formal_ecc`` encodes a free 512-bit burst with eight free hash bytes
 through ``sf_ecc_enc``, corrupts one device in every codeword (any device,
 any value in each codeword, zero included) or two marked devices, and feeds
 the result to ``sf_ecc_dec``. Three cycles later the data must equal the
@@ -552,8 +556,20 @@ original, and the status must show no uncorrectable codeword, no suspect
 channel and a correction exactly in the codewords that had an error, naming
 the failed device.
 
-The check is bounded at 5 cycles: reset in the first, a free input in the
-second and its result three stages later. The decoder is a pipeline without
+``sf_formal_key`` encodes a free burst at one free address and decodes it at
+another, with the hash bytes computed in the harness from the rule of the
+interface specification (Address key) and compared with the RTL's, and with
+one free mark or none. The status must show UE in exactly the codewords whose
+hash bytes differ and a suspect channel whenever one does. It runs for a data
+channel and for the parity channel.
+
+The checks are bounded at 6 cycles: reset in the first, a free input in the
+second and its result three stages later. The proof samples a concurrent
+assertion at the clock edge and checks it one step after the cycle it names,
+so a bound of 5 would check nothing. With the expected status forced wrong,
+both harnesses fail at step 5 within seconds. The true checks at this bound
+have not given an answer within the CPU limit of ``make formal`` (see the
+known issues). The decoder is a pipeline without
 feedback in which each stage is loaded only from the stage before it, so its
 output in any cycle depends on the input three cycles earlier and on nothing
 else. One free input after reset therefore stands for every input, but this
@@ -570,7 +586,6 @@ Running the proofs
 builds and runs the simulation bench beside each harness. It prints one line
 per task with the result, engine, bound, wall time and CPU time::
 
-    PASS ecc/single       smtbmc bitwuzla, bounded depth 5            8 s,    9 s CPU
     PASS maint/prove      abc pdr -l, unbounded                      11 s,   11 s CPU
 
 and fails when any task ends in anything but PASS, or when a tool is

@@ -1,10 +1,12 @@
 [tasks]
-single
-marks
+single decoder
+marks decoder
+key_data key
+key_parity key
 
 [options]
 mode bmc
-depth 5
+depth 6
 
 [engines]
 smtbmc bitwuzla
@@ -12,7 +14,10 @@ smtbmc bitwuzla
 [script]
 single: read_slang -D FORMAL -D SYNTHESIS -f files.f --top sf_formal_ecc -G TwoMarks=0
 marks:  read_slang -D FORMAL -D SYNTHESIS -f files.f --top sf_formal_ecc -G TwoMarks=1
-prep -top sf_formal_ecc
+key_data:   read_slang -D FORMAL -D SYNTHESIS -f files.f --top sf_formal_key -G Channel=1
+key_parity: read_slang -D FORMAL -D SYNTHESIS -f files.f --top sf_formal_key -G Channel=4
+decoder: prep -top sf_formal_ecc
+key: prep -top sf_formal_key
 
 [files]
 files.f

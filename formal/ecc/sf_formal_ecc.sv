@@ -8,13 +8,13 @@ module sf_formal_ecc
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                     valid_i,
-    input logic [                ChanDataWidth-1:0] data_i,
-    input logic [                  SymbolWidth-1:0] hash_i,
-    input logic [                  DevIdxWidth-1:0] dev_a_i,
-    input logic [                  DevIdxWidth-1:0] dev_b_i,
-    input logic [NumCodewords-1:0][SymbolWidth-1:0] error_a_i,
-    input logic [NumCodewords-1:0][SymbolWidth-1:0] error_b_i
+    input logic                                            valid_i,
+    input logic       [ChanDataWidth-1:0]                  data_i,
+    input line_hash_t                                      hash_i,
+    input logic       [  DevIdxWidth-1:0]                  dev_a_i,
+    input logic       [  DevIdxWidth-1:0]                  dev_b_i,
+    input logic       [ NumCodewords-1:0][SymbolWidth-1:0] error_a_i,
+    input logic       [ NumCodewords-1:0][SymbolWidth-1:0] error_b_i
 );
 
   localparam int unsigned Latency = 3;
@@ -70,10 +70,10 @@ module sf_formal_ecc
   );
 
   // Expected results, delayed by the decoder latency
-  logic       [Latency-1:0]                         valid_q;
-  chan_data_t [Latency-1:0]                         data_q;
-  logic       [Latency-1:0][NumCodewords-1:0]       hit_q;
-  logic       [Latency-1:0][     DevIdxWidth-1:0]   dev_q;
+  logic       [Latency-1:0]                   valid_q;
+  chan_data_t [Latency-1:0]                   data_q;
+  logic       [Latency-1:0][NumCodewords-1:0] hit_q;
+  logic       [Latency-1:0][ DevIdxWidth-1:0] dev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +98,7 @@ module sf_formal_ecc
   burst_cw_t   out_cw;
   burst_data_t expected;
   logic        data_ok;
-  logic      flags_ok;
+  logic        flags_ok;
 
   always_comb begin
     out_cw   = burst_to_cw(decoded);
@@ -117,14 +117,17 @@ module sf_formal_ecc
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb if (!started_q) assume (!rst_ni);
 
-  DataCorrected_A: assert property (@(posedge clk_i) !rst_ni || !valid_q[Latency-1] || data_ok);
-  FlagsCorrect_A: assert property (@(posedge clk_i) !rst_ni || !valid_q[Latency-1] || flags_ok);
-  Corrected_C: cover property (@(posedge clk_i) rst_ni && valid_q[Latency-1] && (status.corr != '0));
+  DataCorrected_A :
+  assert property (@(posedge clk_i) !rst_ni || !valid_q[Latency-1] || data_ok);
+  FlagsCorrect_A :
+  assert property (@(posedge clk_i) !rst_ni || !valid_q[Latency-1] || flags_ok);
+  Corrected_C :
+  cover property (@(posedge clk_i) rst_ni && valid_q[Latency-1] && (status.corr != '0));
 `else
-  DataCorrected_A: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    valid_q[Latency-1] |-> data_ok);
-  FlagsCorrect_A: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                   valid_q[Latency-1] |-> flags_ok);
+  DataCorrected_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[Latency-1] |-> data_ok);
+  FlagsCorrect_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[Latency-1] |-> flags_ok);
 `endif
 
 endmodule

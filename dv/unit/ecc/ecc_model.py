@@ -12,7 +12,6 @@ NUM_DEV = 10
 DATA_SYM = 8
 NO_DEVICE = 0xF
 CHAN_FACTOR = [0x01, 0x02, 0x04, 0x08, 0x0F]
-CW_FACTOR = [1 << w for w in range(NUM_CW)]
 
 ALPHA = GF.primitive_element
 EXP = [int(ALPHA ** i) for i in range(255)]
@@ -43,27 +42,28 @@ def locator(d):
 # Address key
 # ---------------------------------------------------------------------------
 
-def addr_word(group, addr):
+def addr_bits(addr):
+    """Key word and dram_addr_t packing: {rank[1:0], bg[2:0], bank[1:0], row[17:0], col[6:0]}."""
     rank, bg, bank, row, col = addr
-    return (group << 32) | (rank << 30) | (bg << 27) | (bank << 25) | (row << 7) | col
+    return (rank << 30) | (bg << 27) | (bank << 25) | (row << 7) | col
 
 
-def addr_hash(group, addr):
-    word = addr_word(group, addr)
-    fold = 0
-    for i in range(5):
-        fold ^= (word >> (8 * i)) & 0xFF
-    return fold if fold else 0x01
+def bits_addr(word):
+    return ((word >> 30) & 0x3, (word >> 27) & 0x7, (word >> 25) & 0x3, (word >> 7) & 0x3FFFF,
+            word & 0x7F)
+
+
+def addr_hash(addr):
+    """Hash byte of every codeword: nibble w of the key word above the constant w + 1."""
+    word = addr_bits(addr)
+    return [(((word >> (4 * w)) & 0xF) << 4) | (w + 1) for w in range(NUM_CW)]
+
+
+POISON_HASH = [0] * NUM_CW
 
 
 def key(h, channel, w):
-    return mul(h, mul(CHAN_FACTOR[channel], CW_FACTOR[w]))
-
-
-def addr_bits(addr):
-    """dram_addr_t packing: {rank[1:0], bg[2:0], bank[1:0], row[17:0], col[6:0]}."""
-    rank, bg, bank, row, col = addr
-    return (rank << 30) | (bg << 27) | (bank << 25) | (row << 7) | col
+    return mul(h[w], CHAN_FACTOR[channel])
 
 
 # ---------------------------------------------------------------------------
@@ -115,7 +115,7 @@ def line_to_int(line):
 # Encoder
 # ---------------------------------------------------------------------------
 
-def encode_lines(lines, group, addrs, poison):
+def encode_lines(lines, addrs, poison):
     """Batch encode: returns for every line five (8, 10) bursts with keys added."""
     messages = []
     for line in lines:
@@ -126,7 +126,7 @@ def encode_lines(lines, group, addrs, poison):
     messages = np.concatenate(messages).astype(np.int64)
     codes = np.array(RS.encode(GF(messages)), dtype=int).reshape(len(lines), NUM_CHANNELS, NUM_CW, NUM_DEV)
     for n, addr in enumerate(addrs):
-        h = 0 if poison[n] else addr_hash(group, addr)
+        h = POISON_HASH if poison[n] else addr_hash(addr)
         for c in range(NUM_CHANNELS):
             for w in range(NUM_CW):
                 k = key(h, c, w)
@@ -235,10 +235,10 @@ def decode_channel(received, h, channel, marks):
     return res
 
 
-def decode_stripe(group, addr, erase_mask, missing_mask, marks, bursts):
+def decode_stripe(addr, erase_mask, missing_mask, marks, bursts):
     """marks[rank][channel] = two (valid, dev); bursts: five (8, 10) received arrays.
     Returns (channel results, line bytes, ue, event dict)."""
-    h = addr_hash(group, addr)
+    h = addr_hash(addr)
     rank = addr[0]
     chans = [decode_channel(bursts[c], h, c, marks[rank][c]) for c in range(NUM_CHANNELS)]
 

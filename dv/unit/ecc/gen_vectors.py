@@ -9,7 +9,6 @@ import reedsolo
 
 import ecc_model as m
 
-GROUP = 1
 SEED = 20261220
 NUM_CH = m.NUM_CHANNELS
 MDB_DEPTH = 24
@@ -149,12 +148,19 @@ def fail_device(burst, d, kind):
 KINDS = ["random", "stuck0", "stuck1", "lane"]
 
 
-def byte_fold(addr):
-    word = m.addr_word(GROUP, tuple(addr))
-    fold = 0
-    for i in range(5):
-        fold ^= (word >> (8 * i)) & 0xFF
-    return fold
+# Neighbouring line pairs: (rank, bg, bank, row, col) field and whether column 0 is fixed
+NEIGHBOURS = ["col01", "col", "bank", "bg", "row", "rank"]
+
+
+def neighbour_pair(pair):
+    """Two lines of one group that differ by one in a single coordinate."""
+    addr = list(random_addr())
+    field, limit = {"col01": (4, 128), "col": (4, 128), "bank": (2, 4), "bg": (1, 8),
+                    "row": (3, 1 << 18), "rank": (0, 4)}[pair]
+    addr[field] = 0 if pair == "col01" else int(rng.integers(limit - 1))
+    other = list(addr)
+    other[field] += 1
+    return tuple(addr), tuple(other)
 
 
 def codeword_on(support):
@@ -188,7 +194,7 @@ class Case:
 
 
 def encode_cases(cases):
-    codes = m.encode_lines([c.line for c in cases], GROUP, [c.addr for c in cases],
+    codes = m.encode_lines([c.line for c in cases], [c.addr for c in cases],
                            [c.poison for c in cases])
     for n, case in enumerate(cases):
         case.bursts = [codes[n, ch].copy() for ch in range(NUM_CH)]
@@ -210,11 +216,11 @@ def enc_vectors():
     poison = [False] * len(lines)
     for i in range(5, len(lines), 23):
         poison[i] = True
-    codes = m.encode_lines(lines, GROUP, addrs, poison)
+    codes = m.encode_lines(lines, addrs, poison)
 
     # reedsolo cross-check of every codeword (key removed)
     for n in range(len(lines)):
-        h = 0 if poison[n] else m.addr_hash(GROUP, addrs[n])
+        h = m.POISON_HASH if poison[n] else m.addr_hash(addrs[n])
         for ch in range(NUM_CH):
             for w in range(m.NUM_CW):
                 cw = [int(x) for x in codes[n, ch, w]]
@@ -330,9 +336,10 @@ def build_cases():
             case.bursts[ch][:] = 0xFF
         else:
             other = random_addr()
-            while m.addr_hash(GROUP, other) == m.addr_hash(GROUP, case.addr):
+            while other == case.addr:
                 other = random_addr()
-            stale = m.encode_lines([case.line], GROUP, [other], [False])
+            case.other = other
+            stale = m.encode_lines([case.line], [other], [False])
             case.bursts[ch] = stale[0, ch].copy()
     cases += group
 
@@ -449,22 +456,20 @@ def build_cases():
         fail_device(case.bursts[ch], d2, KINDS[int(rng.integers(4))])
     cases += group
 
-    # Every hash value, each with a zero, all-ones or misdirected burst on one channel
+    # Every hash byte of every codeword, each with a zero, all-ones or misdirected burst on one
+    # channel. The misdirected burst is the line's own data written at the address whose nibble
+    # differs in that codeword alone.
     group = []
-    for h in range(1, 256):
-        addr = list(random_addr())
-        addr[4] = 0
-        addr[3] &= ~1
-        low = h ^ byte_fold(addr)
-        addr[4] = low & 0x7F
-        addr[3] |= low >> 7
-        case = Case("key_hash", addr=tuple(addr))
-        if m.addr_hash(GROUP, case.addr) != h:
-            fail(f"hash sweep: address for hash {h:#04x} not found")
-        case.target = (h % NUM_CH, ("zero", "ones", "other")[h % 3])
-        if h % 2:
-            case.set_marks(case.target[0], [int(rng.integers(10))])
-        group.append(case)
+    for w in range(m.NUM_CW):
+        for nibble in range(16):
+            word = m.addr_bits(random_addr()) & ~(0xF << (4 * w)) | (nibble << (4 * w))
+            case = Case("key_hash", addr=m.bits_addr(word))
+            flip = int(rng.integers(1, 16)) << (4 * w)
+            case.target = ((w + nibble) % NUM_CH, ("zero", "ones", "other")[nibble % 3])
+            case.other = m.bits_addr(word ^ flip)
+            if nibble % 2:
+                case.set_marks(case.target[0], [int(rng.integers(10))])
+            group.append(case)
     encode_cases(group)
     for case in group:
         ch, kind = case.target
@@ -473,10 +478,29 @@ def build_cases():
         elif kind == "ones":
             case.bursts[ch][:] = 0xFF
         else:
-            other = random_addr()
-            while m.addr_hash(GROUP, other) == m.addr_hash(GROUP, case.addr):
-                other = random_addr()
-            case.bursts[ch] = m.encode_lines([case.line], GROUP, [other], [False])[0, ch].copy()
+            case.bursts[ch] = m.encode_lines([case.line], [case.other], [False])[0, ch].copy()
+    cases += group
+
+    # Neighbouring lines: the burst of one line read at the address of its neighbour, on one
+    # channel (rebuilt from parity) or on all five (UE), with no mark and with one mark
+    group = []
+    for pair in NEIGHBOURS:
+        for marks in (0, 1):
+            for ch in list(range(NUM_CH)) + ["stripe"]:
+                written, read = neighbour_pair(pair)
+                case = Case("neighbour", addr=read)
+                case.target = (ch, written, random_line())
+                case.must_correct = ch != "stripe"
+                for c in (range(NUM_CH) if ch == "stripe" else [ch]):
+                    if marks:
+                        case.set_marks(c, [int(rng.integers(10))])
+                group.append(case)
+    encode_cases(group)
+    for case in group:
+        ch, written, other_line = case.target
+        stale = m.encode_lines([other_line], [written], [False])[0]
+        for c in (range(NUM_CH) if ch == "stripe" else [ch]):
+            case.bursts[c] = stale[c].copy()
     cases += group
 
     # Three-symbol limit: a double error miscorrected into a third symbol is blamed and
@@ -538,8 +562,8 @@ def check_case(n, case, chans, line, ue, event):
                 fail(f"{where}: channel {ch} not reported corrected at device {d}")
     if case.category == "key":
         ch, kind = case.target
-        if kind in ("zero", "other") and not all(chans[ch].ue):
-            fail(f"{where}: {kind} burst on channel {ch} decodes without UE in some codeword")
+        if kind == "zero" and not all(chans[ch].ue):
+            fail(f"{where}: zero burst on channel {ch} decodes without UE in some codeword")
         if not chans[ch].suspect:
             fail(f"{where}: {kind} burst on channel {ch} not suspect")
     if case.category == "third_device":
@@ -548,8 +572,16 @@ def check_case(n, case, chans, line, ue, event):
             fail(f"{where}: third device {p} behind marks {a},{b} not rebuilt and named")
     if case.category == "third_device" and event["chan_result"][case.target[0]] != 1:
         fail(f"{where}: third device not reported as a correction")
+    if case.category in ("key", "key_hash") and case.target[1] == "other":
+        stale_ue(where, chans[case.target[0]], case.target[0], case.other, case.addr)
     if case.category == "key_hash" and not chans[case.target[0]].suspect:
         fail(f"{where}: {case.target[1]} burst on channel {case.target[0]} not suspect")
+    if case.category == "neighbour":
+        ch, written, _ = case.target
+        for c in (range(NUM_CH) if ch == "stripe" else [ch]):
+            stale_ue(where, chans[c], c, written, case.addr)
+        if ch == "stripe" and not ue:
+            fail(f"{where}: stripe of the neighbouring line not UE")
     if case.category == "limit_accept" and not (event["mismatch"] and event["rebuilt"][case.target[0]]):
         fail(f"{where}: miscorrected double error not blamed")
     if case.category == "limit_reject" and not (ue and event["unblamed"]):
@@ -558,6 +590,16 @@ def check_case(n, case, chans, line, ue, event):
         fail(f"{where}: garbage channel with two marks not rebuilt")
     if case.category in ("poison", "two_candidates") and not ue:
         fail(f"{where}: expected UE")
+
+
+def stale_ue(where, res, ch, written, read):
+    """A burst written at one address and read at another is UE in exactly the codewords whose
+    hash bytes differ, and in at least one."""
+    differ = [a != b for a, b in zip(m.addr_hash(written), m.addr_hash(read))]
+    if not any(differ):
+        fail(f"{where}: {written} and {read} have the same hash")
+    if list(res.ue) != differ:
+        fail(f"{where}: channel {ch} UE in codewords {res.ue}, hash differs in {differ}")
 
 
 def reedsolo_checks(n, case, chans):
@@ -597,8 +639,8 @@ def main():
     dec_stim, dec_exp, syn_exp, raim_exp, names = [], [], [], [], []
     flagged = {}
     for n, case in enumerate(cases):
-        chans, line, ue, event = m.decode_stripe(GROUP, case.addr, case.erase, case.missing,
-                                                 case.marks, case.bursts)
+        chans, line, ue, event = m.decode_stripe(case.addr, case.erase, case.missing, case.marks,
+                                                 case.bursts)
         check_case(n, case, chans, line, ue, event)
         reedsolo_checks(n, case, chans)
         stats = flagged.setdefault(case.category, [0, 0, 0, 0, 0])

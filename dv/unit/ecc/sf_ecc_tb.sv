@@ -4,7 +4,6 @@ module sf_ecc_tb;
 
   import sf_pkg::*;
 
-  localparam logic Group = 1'b1;
   localparam int unsigned MaxEnc = 1024;
   localparam int unsigned MaxDec = 8192;
   localparam int unsigned EncStimWidth = 1 + 32 + LineWidth;
