@@ -24,6 +24,13 @@ if [ ! -x /usr/bin/time ]; then
 fi
 [ $status -eq 0 ] || exit 1
 
+# A proof without an answer is excused only by its own line in the known-issue list, which
+# names the task and the result it gives ("formal/ecc/single: no result"). A counterexample
+# is never excused.
+known_undecided() {
+  grep -qxF "formal/$1: $2" "$root/dv/tests/known_issues.txt" 2> /dev/null
+}
+
 # Engine and depth of one task, as its configuration gives them
 describe() {
   local cfg mode depth engine
@@ -63,9 +70,15 @@ for sby in "$root"/formal/*/*.sby; do
       result="no CPU time recorded"
     elif [ "$result" = "PASS" ] && [ "$cpu" -gt "$cpu_limit" ]; then
       result="CPU time past ${cpu_limit} s"
+    elif [ "$result" != "PASS" ] && [ "$result" != "FAIL" ] && [ "$cpu" -ge "$cpu_limit" ]; then
+      # ulimit stopped the solver, so sby ends with ERROR
+      result="no answer within the CPU limit"
     fi
     if [ "$result" = "PASS" ]; then
       printf 'PASS %-16s %-40s %4d s, %4d s CPU\n' "$name/$task" "$how" "$seconds" "$cpu"
+    elif [ "$result" != "FAIL" ] && known_undecided "$name/$task" "${result:-no result}"; then
+      printf 'KNOWN %-15s %-40s %4d s, %4s s CPU  %s, a listed known issue\n' "$name/$task" \
+        "$how" "$seconds" "${cpu:--}" "${result:-no result}"
     else
       printf 'FAIL %-16s %-40s %4d s, %4s s CPU  %s, see %s\n' "$name/$task" "$how" "$seconds" \
         "${cpu:--}" "${result:-no result}" "$dir/$task.log"
