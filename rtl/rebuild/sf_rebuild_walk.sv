@@ -3,6 +3,9 @@
 // quiesces both groups, puts the channel back in service as REBUILDING and has each scheduler
 // refresh every rank, after which each group walks its lines behind its own watermark. When both
 // walks have passed their last line the channel is HEALTHY; a kill of any channel stops the walk.
+// The join is the cycle in which both groups acknowledge the quiesce. A kill of the channel before
+// it is REBUILDING counts as before the join; a kill of another channel from the join on lets the
+// join and its refreshes complete and stops the walk after them.
 `include "sf_assert.svh"
 
 module sf_rebuild_walk
@@ -82,7 +85,9 @@ module sf_rebuild_walk
   logic         [NumChannels-1:0] killed;
   logic         [NumChannels-1:0] healthy;
   logic                           other_killed;
+  logic                           own_lost;
   logic                           stop_before_join;
+  logic                           stop_after_join;
   logic                           start_ok;
   chan_state_e                    own_state;
 
@@ -105,9 +110,22 @@ module sf_rebuild_walk
             && (healthy & others) == others && !player_busy_i && !busy_o;
   end
 
-  // A kill of any channel, or c leaving ISOLATED, stops the rebuild before its join
-  assign stop_before_join = phase_q inside {PhaseIsolate, PhasePlay, PhaseQuiesce}
-                         && (other_killed || (phase_q != PhaseIsolate && own_state != CH_ISOLATED));
+  // Stops before the join: c leaving ISOLATED other than to REBUILDING, or another channel's kill
+  // before the join. A kill of c wins over the join's REBUILDING in sf_ras, so Rejoin sees it. The
+  // join acknowledge comes one cycle after the groups' (the join), so another channel's kill that
+  // shows beside it took effect in the join or later and counts as after the join.
+  assign own_lost = (phase_q == PhaseRejoin) ? !(own_state inside {CH_ISOLATED, CH_REBUILDING})
+                                             : own_state != CH_ISOLATED;
+  assign stop_before_join = (phase_q inside {PhaseIsolate, PhasePlay} && other_killed)
+                         || (phase_q == PhaseQuiesce && other_killed && !join_ack_i)
+                         || (phase_q inside {PhasePlay, PhaseQuiesce, PhaseRejoin} && own_lost);
+
+  // After the join, c leaving REBUILDING stops at once. Another channel's kill stops the walk, but
+  // during the join only once the join refreshes are done, so c never serves without them.
+  assign stop_after_join =
+      (phase_q == PhaseRefresh
+       && (own_state != CH_REBUILDING || (other_killed && &join_refresh_done_i)))
+      || (phase_q == PhaseWalk && (other_killed || own_state != CH_REBUILDING));
 
   // Sequencer
   always_comb begin
@@ -171,17 +189,16 @@ module sf_rebuild_walk
       default: phase_d = PhaseIdle;
     endcase
 
-    // Before the join c has never been back in service, so a stop returns it to KILLED. The
-    // state change of the join always lands, because sf_ras gives the rebuild unit the last
-    // word on c.
+    // Before the join c has never been back in service, so a stop returns it to KILLED. sf_ras
+    // applies the join's REBUILDING only to a channel still ISOLATED, so a kill in the cycle of
+    // the change stands and Rejoin sees it. Either stop releases the join request.
     if (stop_before_join) begin
       phase_d       = PhaseIdle;
       set_valid_d   = own_state == CH_ISOLATED;
       set_state_d   = CH_KILLED;
       end_d.valid   = 1'b1;
       end_d.stopped = 1'b1;
-    end else if (phase_q inside {PhaseRefresh, PhaseWalk}
-                 && (other_killed || own_state != CH_REBUILDING)) begin
+    end else if (stop_after_join) begin
       phase_d       = (own_state == CH_REBUILDING) ? PhaseStopped : PhaseIdle;
       set_valid_d   = 1'b0;
       done_d        = 1'b0;
@@ -265,6 +282,38 @@ module sf_rebuild_walk
   `SF_ASSERT(JoinAckHeld, join_ack_i && phase_q == PhaseQuiesce |-> join_req_o, clk_i, rst_ni)
   `SF_ASSERT(EndOnePulse, end_o.valid |=> !end_o.valid, clk_i, rst_ni)
   `SF_ASSERT_NEVER(ActiveWhileIdle, |active_o && phase_q == PhaseIdle, clk_i, rst_ni)
+  // The join never hangs and c never serves without its join refreshes: Rejoin ends as soon as
+  // c is out of ISOLATED, the join refresh phase hands c to the walk only once both groups are
+  // done, and no join phase lasts beyond JoinLimit cycles.
+  `SF_ASSERT(RejoinLeaves,
+             phase_q == PhaseRejoin && own_state != CH_ISOLATED |=> phase_q != PhaseRejoin, clk_i,
+             rst_ni)
+  `SF_ASSERT(RejoinKilledStops,
+             phase_q == PhaseRejoin && own_state == CH_KILLED
+             |=> phase_q == PhaseIdle && !join_req_o, clk_i, rst_ni)
+  `SF_ASSERT(ServiceAfterJoinRefresh,
+             phase_q == PhaseRefresh && own_state == CH_REBUILDING && phase_d != PhaseRefresh
+             |-> &join_refresh_done_i, clk_i, rst_ni)
+  `SF_ASSERT(JoinStopsOnlyOnOwnLoss,
+             phase_q inside {PhaseRejoin, PhaseRefresh}
+             && own_state inside {CH_ISOLATED, CH_REBUILDING} |-> phase_d != PhaseIdle, clk_i,
+             rst_ni)
+`ifndef SYNTHESIS
+  localparam int unsigned JoinLimit = 8192;
+  int unsigned join_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_cycles <= 0;
+    end else begin
+      join_cycles <= (join_req_o && phase_d == phase_q) ? join_cycles + 1 : 0;
+    end
+  end
+
+  `SF_ASSERT_NEVER(JoinStuck, join_req_o && join_cycles >= JoinLimit, clk_i, rst_ni)
+`endif
+  `SF_COVER(KillInRejoin, phase_q == PhaseRejoin && own_state == CH_KILLED, clk_i, rst_ni)
+  `SF_COVER(OtherKillInJoinRefresh, phase_q == PhaseRefresh && other_killed, clk_i, rst_ni)
   `SF_COVER(RebuildCompleted, end_o.valid && !end_o.stopped, clk_i, rst_ni)
   `SF_COVER(RebuildStopped, end_o.valid && end_o.stopped, clk_i, rst_ni)
   `SF_COVER(WalkPaused, phase_q == PhaseWalk && !enable_i, clk_i, rst_ni)

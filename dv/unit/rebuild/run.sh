@@ -15,6 +15,9 @@ fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
     --Mdir "$BUILD/obj" -o Vtb_rebuild \
     -f "$SF_ROOT/rtl/common/common.f" \
+    "$SF_ROOT/rtl/sched/sf_sched_pkg.sv" \
+    "$SF_ROOT/rtl/sched/sf_sched_join.sv" \
+    "$SF_ROOT/rtl/ras/sf_ras_state.sv" \
     "$SF_ROOT/rtl/rebuild/sf_rebuild_group.sv" \
     "$SF_ROOT/rtl/rebuild/sf_rebuild_walk.sv" \
     "$SF_ROOT/dv/unit/rebuild/tb_rebuild.sv" \

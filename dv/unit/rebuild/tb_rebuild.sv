@@ -1,5 +1,6 @@
-// Unit bench of the rebuild sequencer and group walks against models of the channel states, the
-// register block's quiesce, the schedulers' join refresh and the maintenance ports
+// Unit bench of the rebuild sequencer and group walks against the channel-state block of sf_ras,
+// the schedulers' join refresh, and models of the register block's quiesce, the groups' quiesce
+// acknowledge and the maintenance ports
 `timescale 1ns / 1ps
 
 module tb_rebuild;
@@ -77,11 +78,58 @@ module tb_rebuild;
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, what);
   endtask
 
-  // Channel states as sf_ras keeps them
+  // Channel states in sf_ras's own block. Firmware writes come from fw_write, or at a chosen
+  // cycle from kill_at: the kill then takes effect (state_d) in cycle kill_at, through CHAN_CMD
+  // or through a stuck alert.
+  logic                   fw_valid = 1'b0;
+  logic             [2:0] fw_chan = '0;
+  chan_state_e            fw_state = CH_KILLED;
+  int                     kill_at = -1;
+  int                     kill_chan = 0;
+  bit                     kill_stuck = 0;
+  logic                   timed_kill = 1'b0;
+  logic [NumChannels-1:0] stuck = '0;
+  logic                   cmd_valid;
+  logic             [2:0] cmd_chan;
+  chan_state_e            cmd_state;
+
   always_ff @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (set_valid) state[set_chan] <= set_state;
+    cycle      <= cycle + 1;
+    timed_kill <= kill_at >= 0 && cycle + 1 == kill_at && !kill_stuck;
+    stuck      <= (kill_at >= 0 && cycle + 1 == kill_at && kill_stuck) ? NumChannels'(1) << kill_chan
+                                                                        : '0;
   end
+
+  assign cmd_valid = fw_valid || timed_kill;
+  assign cmd_chan  = timed_kill ? 3'(kill_chan) : fw_chan;
+  assign cmd_state = timed_kill ? CH_KILLED : fw_state;
+
+  sf_ras_state u_state (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .auto_kill_i   (1'b0),
+      .over_i        ('0),
+      .stuck_i       (stuck),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_chan_i    (cmd_chan),
+      .cmd_state_i   (cmd_state),
+      .rb_set_valid_i(set_valid),
+      .rb_set_chan_i (set_chan),
+      .rb_set_state_i(set_state),
+      .state_o       (state),
+      .kill_o        (),
+      .second_o      (),
+      .isolating_o   ()
+  );
+
+  task automatic fw_write(int chan, chan_state_e st);
+    @(posedge clk);
+    fw_valid <= 1'b1;
+    fw_chan  <= 3'(chan);
+    fw_state <= st;
+    @(posedge clk);
+    fw_valid <= 1'b0;
+  endtask
 
   // Player: busy for a while after each start, or until a stop
   int player_left = 0;
@@ -95,20 +143,83 @@ module tb_rebuild;
   end
   assign player_busy = player_left > 0;
 
-  // Quiesce and join refresh
-  int ack_wait = 0;
-  int refresh_wait = 0;
-  always_ff @(posedge clk) begin
-    if (!join_req) begin
-      ack_wait <= 0;
-      join_ack <= 1'b0;
-    end else begin
-      ack_wait <= ack_wait + 1;
-      join_ack <= ack_wait >= 17;
-    end
-    refresh_wait <= join_refresh ? refresh_wait + 1 : 0;
+  // Register block's quiesce as in sf_csr_regs: the join acknowledge follows the cycle in which
+  // both groups acknowledge, and after a release the block waits for both acknowledges to drop
+  typedef enum logic [1:0] {QIdle, QWait, QHold, QRelease} quiesce_e;
+  quiesce_e               quiesce_q = QIdle;
+  quiesce_e               quiesce_d;
+  logic                   quiesce_req = 1'b0;
+  logic [NumGroups-1:0]   group_ack = '0;
+  int                     quiesce_wait[NumGroups];
+  int                     ack_delay[NumGroups] = '{15, 19};
+
+  always_comb begin
+    quiesce_d = quiesce_q;
+    case (quiesce_q)
+      QIdle:    if (join_req) quiesce_d = QWait;
+      QWait:    if (&group_ack) quiesce_d = QHold;
+      QHold:    if (!join_req) quiesce_d = QRelease;
+      QRelease: if (group_ack == '0) quiesce_d = QIdle;
+      default:  quiesce_d = QIdle;
+    endcase
   end
-  assign join_done = (join_refresh && refresh_wait >= 9) ? '1 : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiesce_q   <= QIdle;
+      quiesce_req <= 1'b0;
+      join_ack    <= 1'b0;
+    end else begin
+      quiesce_q   <= quiesce_d;
+      quiesce_req <= quiesce_d inside {QWait, QHold};
+      join_ack    <= quiesce_d == QHold && join_req;
+    end
+  end
+
+  // Each group acknowledges after its own delay (banks closed, pipe empty) and picks again once
+  // the request drops; the join refresh is the schedulers' own block
+  logic [NumGroups-1:0]   refab_send;
+  logic [NumGroups-1:0]   refab_sent;
+  logic [NumGroups-1:0][MaxRanks-1:0] present;
+  int                     refresh_wait = 0;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_sched
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_ack[g]    <= 1'b0;
+        quiesce_wait[g] <= 0;
+      end else begin
+        quiesce_wait[g] <= quiesce_req ? quiesce_wait[g] + 1 : 0;
+        group_ack[g]    <= quiesce_req && (group_ack[g] || quiesce_wait[g] >= ack_delay[g]);
+      end
+    end
+
+    // Group 1's sends are held for a few cycles, as by a retry, so the groups finish apart
+    sf_sched_join u_join (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .pop_cfg_i      (pop),
+        .join_refresh_i (join_refresh),
+        .quiesced_i     (group_ack[g]),
+        .send_ok_i      (g == 0 || refresh_wait >= 6),
+        .row_valid_i    (refab_sent[g]),
+        .self_refresh_i ('0),
+        .rank_active_i  ('0),
+        .all_closed_i   ('1),
+        .all_act_ok_i   ('1),
+        .any_ok_i       ('1),
+        .ref_ok_i       ('1),
+        .present_ranks_o(present[g]),
+        .awake_o        (),
+        .send_o         (refab_send[g]),
+        .send_rank_o    (),
+        .sent_o         (refab_sent[g]),
+        .refresh_issue_o(),
+        .refresh_done_o (join_done[g])
+    );
+  end
+
+  always_ff @(posedge clk) refresh_wait <= join_refresh ? refresh_wait + 1 : 0;
 
   // Lines between the watermark and the walk head, and the bucket cap in steps of the step table
   localparam int Window = 256;
@@ -262,8 +373,69 @@ module tb_rebuild;
     end
   end
 
+  // Join record of a run, in cycles: the start, the first join request, the first cycle in which
+  // both groups acknowledge (the join), the join acknowledge, c REBUILDING, the join refresh and
+  // the first walk cycle. REFabs count per group while c is REBUILDING.
+  int at_start = -1;
+  int at_quiesce = -1;
+  int at_ack = -1;
+  int at_join_ack = -1;
+  int at_rebuilding = -1;
+  int at_refresh = -1;
+  int at_walk = -1;
+  int refabs[NumGroups];
+  int refabs_any = 0;
+  int join_high = 0;
+  int ack_high = 0;
+  logic join_req_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at_start      <= -1;
+      at_quiesce    <= -1;
+      at_ack        <= -1;
+      at_join_ack   <= -1;
+      at_rebuilding <= -1;
+      at_refresh    <= -1;
+      at_walk       <= -1;
+      refabs_any    <= 0;
+      join_high     <= 0;
+      ack_high      <= 0;
+      join_req_q    <= 1'b0;
+      for (int g = 0; g < NumGroups; g++) refabs[g] <= 0;
+    end else begin
+      if (cfg.rebuild_start && at_start < 0) at_start <= cycle;
+      if (join_req && at_quiesce < 0) at_quiesce <= cycle;
+      if (&group_ack && at_ack < 0) at_ack <= cycle;
+      if (join_ack && at_join_ack < 0) at_join_ack <= cycle;
+      if (state[rebuild_chan] == CH_REBUILDING && at_rebuilding < 0) at_rebuilding <= cycle;
+      if (join_refresh && at_refresh < 0) at_refresh <= cycle;
+      if (u_dut.walking && at_walk < 0) at_walk <= cycle;
+      for (int g = 0; g < NumGroups; g++) begin
+        if (refab_send[g] && state[rebuild_chan] == CH_REBUILDING) refabs[g] <= refabs[g] + 1;
+      end
+      refabs_any <= refabs_any + $countones(refab_send);
+      // The groups never stay quiesced
+      join_high  <= join_req ? join_high + 1 : 0;
+      ack_high   <= (group_ack != '0) ? ack_high + 1 : 0;
+      if (join_high == 3000) fail("join request held for 3000 cycles");
+      if (ack_high == 3000) fail("groups quiesced for 3000 cycles");
+      // c never goes back into service without a join REFab to every rank of both groups
+      join_req_q <= join_req;
+      if (join_req_q && !join_req && state[rebuild_chan] == CH_REBUILDING) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (refabs[g] != $countones(present[g]))
+            fail($sformatf("join released with c REBUILDING after %0d of %0d REFabs in group %0d",
+                           refabs[g], $countones(present[g]), g));
+        end
+      end
+    end
+  end
+
   task automatic reset_all();
     rst_n = 1'b0;
+    kill_at = -1;
+    fw_valid <= 1'b0;
     for (int g = 0; g < NumGroups; g++) begin
       issued[g] = 0;
       stalled[g] = 0;
@@ -273,14 +445,13 @@ module tb_rebuild;
       due[g].delete();
       due_time[g].delete();
     end
-    for (int c = 0; c < NumChannels; c++) state[c] = CH_HEALTHY;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
   endtask
 
   task automatic start(int chan, int share);
-    state[chan] = CH_KILLED;
+    fw_write(chan, CH_KILLED);
     cfg.rebuild_chan = 3'(chan);
     cfg.rebuild_share = 7'(share);
     @(posedge clk);
@@ -374,8 +545,8 @@ module tb_rebuild;
     start(0, 64);
     wait_joined(0);
     repeat (3000) @(posedge clk);
-    state[3] = CH_KILLED;
-    repeat (3) @(posedge clk);
+    fw_write(3, CH_KILLED);
+    repeat (2) @(posedge clk);
     frozen[0] = watermark[0];
     frozen[1] = watermark[1];
     check(due[0].size() + due[1].size() != 0, "no steps in flight at the stop");
@@ -403,8 +574,8 @@ module tb_rebuild;
     stops_before = player_stops;
     start(4, 32);
     repeat (10) @(posedge clk);
-    state[1] = CH_KILLED;
-    repeat (5) @(posedge clk);
+    fw_write(1, CH_KILLED);
+    repeat (4) @(posedge clk);
     check(state[4] == CH_KILLED, "channel not returned to KILLED");
     check(!busy && !join_req, "busy or join after a stop");
     check(player_stops == stops_before + 1 && !player_busy, "init list not stopped with the rebuild");
@@ -416,11 +587,11 @@ module tb_rebuild;
     int mark;
     $display("test_pause");
     reset_all();
-    state[1] = CH_KILLED;
+    fw_write(1, CH_KILLED);
     start(2, 64);
     repeat (5) @(posedge clk);
     check(!busy && state[2] == CH_KILLED, "start accepted with another channel out");
-    state[1] = CH_HEALTHY;
+    fw_write(1, CH_HEALTHY);
     start(2, 64);
     wait_joined(2);
     repeat (500) @(posedge clk);
@@ -445,8 +616,8 @@ module tb_rebuild;
     start(3, 64);
     wait_joined(3);
     repeat (1000) @(posedge clk);
-    state[3] <= CH_KILLED;
-    repeat (3) @(posedge clk);
+    fw_write(3, CH_KILLED);
+    repeat (2) @(posedge clk);
     mark = issued[0];
     repeat (300) @(posedge clk);
     check(state[3] == CH_KILLED, "channel left KILLED after its own kill");
@@ -517,6 +688,103 @@ module tb_rebuild;
     latency_span = 90;
   endtask
 
+  // Undisturbed join, relative to the start
+  int cal_quiesce, cal_ack, cal_join_ack, cal_rebuilding, cal_refresh, cal_walk;
+
+  task automatic calibrate_join(int chan);
+    $display("join timing");
+    reset_all();
+    ready_percent = 100;
+    start(chan, 64);
+    wait_joined(chan);
+    repeat (20) @(posedge clk);
+    cal_quiesce    = at_quiesce - at_start;
+    cal_ack        = at_ack - at_start;
+    cal_join_ack   = at_join_ack - at_start;
+    cal_rebuilding = at_rebuilding - at_start;
+    cal_refresh    = at_refresh - at_start;
+    cal_walk       = at_walk - at_start;
+    check(cal_join_ack == cal_ack + 1 && cal_rebuilding == cal_join_ack + 2 && cal_refresh > cal_rebuilding
+          && cal_walk > cal_refresh, "join timing");
+    for (int g = 0; g < NumGroups; g++) check(refabs[g] == $countones(present[g]), "join REFabs");
+    $display("  after the start: join request %0d, both groups acknowledge (join) %0d, join acknowledge %0d,",
+             cal_quiesce, cal_ack, cal_join_ack);
+    $display("  c REBUILDING %0d, join refresh %0d, walk %0d", cal_rebuilding, cal_refresh, cal_walk);
+  endtask
+
+  // A kill of c (victim == chan) or of another channel that takes effect in cycle start + rel,
+  // through CHAN_CMD or a stuck alert. A kill of c before it is REBUILDING leaves it KILLED as
+  // before the join, one after it as after the join; either way the rebuild stops and both groups
+  // resume. A kill of another channel before the join returns c to KILLED; from the join on, the
+  // join completes with its REFabs and the walk stops at watermark zero.
+  task automatic join_kill(int chan, int victim, int rel, bit by_stuck);
+    int count_before;
+    bit own;
+    bit after;
+    walk_pos_t frozen[NumGroups];
+    string outcome;
+    int errors_before;
+    errors_before = errors;
+    reset_all();
+    ready_percent = 100;
+    count_before = end_count;
+    own = victim == chan;
+    start(chan, 64);
+    @(posedge clk);
+    kill_chan  = victim;
+    kill_stuck = by_stuck;
+    kill_at    = at_start + rel;
+    while (cycle < kill_at + 700) @(posedge clk);
+    frozen[0] = watermark[0];
+    frozen[1] = watermark[1];
+    check(!join_req && quiesce_q == QIdle && group_ack == '0, $sformatf("rel %0d: groups still quiesced", rel));
+    check(!busy && !walk_done, $sformatf("rel %0d: REBUILD_BUSY or DONE after the stop", rel));
+    check(end_count == count_before + 1 && last_end.stopped && last_end.chan == 3'(chan),
+          $sformatf("rel %0d: %0d end events, not one stop", rel, end_count - count_before));
+    check(state[victim] == CH_KILLED, $sformatf("rel %0d: killed channel not KILLED", rel));
+    if (own) begin
+      after = at_rebuilding >= 0;
+      check(after == (rel >= cal_rebuilding), $sformatf("rel %0d: c REBUILDING before its kill", rel));
+      check(active == '0 && step_valid == '0, $sformatf("rel %0d: walk active after c was killed", rel));
+      outcome = after ? "c killed after the join" : "c killed before the join";
+    end else begin
+      after = rel >= cal_ack;
+      if (!after) begin
+        check(state[chan] == CH_KILLED && refabs_any == 0 && active == '0,
+              $sformatf("rel %0d: kill before the join did not return c to KILLED", rel));
+      end else begin
+        check(state[chan] == CH_REBUILDING && active == '1,
+              $sformatf("rel %0d: kill after the join did not leave c REBUILDING", rel));
+        for (int g = 0; g < NumGroups; g++) begin
+          check(refabs[g] == $countones(present[g]),
+                $sformatf("rel %0d: group %0d sent %0d join REFabs", rel, g, refabs[g]));
+        end
+        if (rel < cal_walk) begin
+          check(issued[0] + issued[1] == 0 && watermark == '0,
+                $sformatf("rel %0d: walk stepped after a kill during the join", rel));
+        end
+        repeat (200) @(posedge clk);
+        check(watermark[0] == frozen[0] && watermark[1] == frozen[1] && step_valid == '0,
+              $sformatf("rel %0d: watermark moved after the stop", rel));
+      end
+      outcome = after ? "another killed after the join" : "another killed before the join";
+    end
+    $display("  %s ch %0d %s at join%s%0d: c %s, REFabs %0d/%0d, %s", errors == errors_before ? "ok    " : "FAILED",
+             victim, by_stuck ? "stuck" : "CHAN_CMD", rel < cal_ack ? "-" : "+",
+             rel < cal_ack ? cal_ack - rel : rel - cal_ack, state[chan].name(), refabs[0], refabs[1], outcome);
+  endtask
+
+  // Every cycle of the join: from before the join request until the walk has started
+  task automatic test_join_kills();
+    $display("test_join_kills");
+    calibrate_join(2);
+    for (int rel = cal_quiesce - 1; rel <= cal_walk + 3; rel++) join_kill(2, 2, rel, 0);
+    for (int rel = cal_quiesce - 1; rel <= cal_walk + 3; rel++) join_kill(2, 3, rel, 0);
+    calibrate_join(1);
+    for (int rel = cal_ack - 3; rel <= cal_walk + 1; rel++) join_kill(1, 1, rel, 1);
+    for (int rel = cal_ack - 3; rel <= cal_walk + 1; rel++) join_kill(1, 0, rel, 1);
+  endtask
+
   initial begin
     enable = 1'b1;
     cfg = '0;
@@ -547,6 +815,7 @@ module tb_rebuild;
     test_kill_own_after_join();
     test_share_change();
     test_window_full();
+    test_join_kills();
     if (errors == 0) $display("PASS rebuild_unit");
     else $display("FAIL rebuild_unit (%0d errors)", errors);
     $display("%0d passed, %0d failed", errors == 0, errors != 0);
