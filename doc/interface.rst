@@ -89,10 +89,11 @@ command order exactly ``rd_lat[c]`` cycles after the RD or MRR on channel c.
 exceeds ``rd_lat_max``. For an MRR the burst carries the mode register value
 in bits 7:0 of beat 0.
 
-A channel in state KILLED receives only NOP slots and no write data. A channel
-in state ISOLATED receives only the init-list player's commands. Every other
-command of group g goes to subchannel g of every channel in service (HEALTHY
-or REBUILDING) in the same cycle, so bank state is the same on all of them.
+A channel in state KILLED receives only NOP slots and no write data, except
+the write data of a WR issued before the kill. A channel in state ISOLATED
+receives only the init-list player's commands. Every other command of group g
+goes to subchannel g of every channel in service (HEALTHY or REBUILDING) in
+the same cycle, so bank state is the same on all of them.
 The only commands sent to a subset of the channels in service are the resends
 of power-state commands described under power-down and self-refresh.
 
@@ -398,7 +399,8 @@ result       MISSING when c missed the align deadline. ERASED when c is in E or
 corr_dev     the single device of c's unmarked corrections or, for a rebuilt
              channel that is not killed or missing, the single unmarked device
              in which rebuilt and received codewords differ. 15 means that no
-             single device is named.
+             single device is named. A channel with a UE codeword that is not
+             rebuilt names no device (15).
 multi_dev    c's unmarked corrections name more than one device
 suspect      c was suspect, or was blamed and differs in more than one unmarked
              device. Never set for a killed or missing channel.
@@ -488,39 +490,39 @@ needs fewer cycles there and one given in DRAM clocks needs the same number,
 so the DDR5-6400 values of a density are legal at every slower bin except
 REFI. The field width sets the largest value the register holds.
 
-======== ===================== ================ ========= ============ =====
-Register From -> to            DRAM clocks t    6400/16Gb Range        Width
-======== ===================== ================ ========= ============ =====
-RCD      ACT -> RD/WR bank     tRCD             6         5 to 6       8
-RP       PRE -> ACT bank       tRP              7         5 to 7       8
-RAS      ACT -> PRE bank       tRAS             13        10 to 13     8
-RC       ACT -> ACT bank       tRC              20        15 to 20     8
-RRD_S    ACT -> ACT, other BG  tRRD_S           1         1            8
-RRD_L    ACT -> ACT, same BG   tRRD_L           2         2            8
-FAW      four ACT window rank  tFAW             4         4            8
-CCD_S    CAS -> CAS other BG   tCCD_S           1         1            8
-CCD_L    RD -> RD same BG      tCCD_L           2         2            8
-CCD_L_WR WR -> WR same BG      tCCD_L_WR        8         6 to 8       8
-WTR_S    WR -> RD other BG     CWL + 8 + tWTR_S 9         7 to 9       8
-WTR_L    WR -> RD same BG      CWL + 8 + tWTR_L 12        9 to 12      8
-RTW      RD -> WR              CL + 8 + 2 - CWL 2         2            8
-RTR      CAS -> CAS other rank 8 + tRTRS        2         2            8
-WR       WR -> PRE bank        CWL + 8 + tWR    20        16 to 20     8
-RTP      RD -> PRE bank        tRTP             4         3 to 4       8
-PPD      PRE -> PRE rank       tPPD             1         1            8
-REFSBRD  REFsb -> REFsb/ACT    tREFSBRD         12        9 to 12      8
-XP       PDX -> any            tXP              3         3            8
-CPDED    PDE/SRE -> PDX/SRX    tCPDED           1         1            8
-MRD      MRW -> non-MR cmd     tMRD             7         5 to 7       8
-MRW      MRW -> MRW/MRR        tMRW             2         2            8
-MRR      MRR -> MR cmd         tMRR             2         2            8
-RFC1     REFab -> any, rank    tRFC1            118       89 to 164    10
-RFCSB    REFsb -> ACT bank     tRFCsb           52        39 to 76     10
-RFM      RFMab -> any, rank    tRFM             118       89 to 164    10
-RFMSB    RFMsb -> ACT bank     tRFMsb           52        39 to 76     10
-XS       SRX -> any            tXS              122       92 to 168    10
-REFI     average REF interval  tREFI / 8        1560      1170 to 1560 16
-======== ===================== ================ ========= ============ =====
+======== ============================== ================ ========= ============ =====
+Register From -> to                     DRAM clocks t    6400/16Gb Range        Width
+======== ============================== ================ ========= ============ =====
+RCD      ACT -> RD/WR bank              tRCD             6         5 to 6       8
+RP       PRE -> ACT bank                tRP              7         5 to 7       8
+RAS      ACT -> PRE bank                tRAS             13        10 to 13     8
+RC       ACT -> ACT bank                tRC              20        15 to 20     8
+RRD_S    ACT -> ACT, other BG           tRRD_S           1         1            8
+RRD_L    ACT -> ACT, same BG            tRRD_L           2         2            8
+FAW      four ACT window rank           tFAW             4         4            8
+CCD_S    RD -> RD or WR -> WR, other BG tCCD_S           1         1            8
+CCD_L    RD -> RD same BG               tCCD_L           2         2            8
+CCD_L_WR WR -> WR same BG               tCCD_L_WR        8         6 to 8       8
+WTR_S    WR -> RD other BG              CWL + 8 + tWTR_S 9         7 to 9       8
+WTR_L    WR -> RD same BG               CWL + 8 + tWTR_L 12        9 to 12      8
+RTW      RD -> WR                       CL + 8 + 2 - CWL 2         2            8
+RTR      CAS -> CAS other rank          8 + tRTRS        2         2            8
+WR       WR -> PRE bank                 CWL + 8 + tWR    20        16 to 20     8
+RTP      RD -> PRE bank                 tRTP             4         3 to 4       8
+PPD      PRE -> PRE rank                tPPD             1         1            8
+REFSBRD  REFsb -> REFsb/ACT             tREFSBRD         12        9 to 12      8
+XP       PDX -> any                     tXP              3         3            8
+CPDED    PDE/SRE -> PDX/SRX             tCPDED           1         1            8
+MRD      MRW -> non-MR cmd              tMRD             7         5 to 7       8
+MRW      MRW -> MRW/MRR                 tMRW             2         2            8
+MRR      MRR -> MR cmd                  tMRR             2         2            8
+RFC1     REFab -> any, rank             tRFC1            118       89 to 164    10
+RFCSB    REFsb -> ACT bank              tRFCsb           52        39 to 76     10
+RFM      RFMab -> any, rank             tRFM             118       89 to 164    10
+RFMSB    RFMsb -> ACT bank              tRFMsb           52        39 to 76     10
+XS       SRX -> any                     tXS              122       92 to 168    10
+REFI     average REF interval           tREFI / 8        1560      1170 to 1560 16
+======== ============================== ================ ========= ============ =====
 
 REFI must not exceed ``floor(tREFI / 8)`` of the bin in use (1170 at
 DDR5-4800, 1560 at DDR5-6400). All other registers must be at least the value
@@ -626,9 +628,10 @@ below carry on as before. In all-bank mode
 (``REF_CTRL.SAME_BANK = 0``) one refresh is one REFab. In same-bank mode (the
 default) one refresh is a set of REFsb commands that covers every bank index
 0 to ``2^BANK_LOG2 - 1`` exactly once, each REFsb refreshing its bank index in
-every bank group. The controller sends a set in ascending bank index order,
-never starts a REFab while a set is partly sent, and never sends one bank
-index twice in a set. Every bank index is therefore refreshed once per REFI
+every bank group. The controller sends a set in ascending bank index order
+and never sends one bank index twice in a set. It never starts a REFab while a
+set is partly sent, except the join REFab of a rebuild, after which the set is
+finished. Every bank index is therefore refreshed once per REFI
 interval on average. Self-refresh ends a set, so a set that is partly sent at
 SRE is not finished, and the first set after SRX starts at bank index 0.
 
@@ -638,13 +641,24 @@ Let ``owed`` be the refreshes due minus those sent, per rank. It lies between
 * With ``owed > 0`` the refresh is sent when the rank's banks can be closed
   without delaying queued requests, and in any case before ``owed`` exceeds
   ``POSTPONE_MAX``.
-* At ``owed = POSTPONE_MAX`` the rank is urgent. No new ACT goes to it, its
-  open banks are closed and the refresh is sent ahead of all traffic.
+* At ``owed = POSTPONE_MAX`` the rank is urgent. No new ACT goes to it (in
+  same-bank mode, to the bank index of its next REFsb), its open banks are
+  closed and the refresh is sent ahead of all traffic.
 * With ``owed <= 0`` and no request queued for the rank, a refresh may be sent
   early while ``owed > -PULLIN_MAX``.
 
 A refresh counts as sent when it issues, and a refresh returned by a retry is
-owed again. The DIMM model counts, per rank, REFI intervals elapsed since the
+owed again. In same-bank mode ``owed`` is counted in REFsb commands,
+``2^BANK_LOG2`` to a refresh, and each REFsb counts as sent when it issues.
+
+The limit on ``owed`` holds as long as, for a rank at the limit, at least one
+attempt of its urgent refresh in every REFI interval is not returned by a
+retry. Alerts that return every attempt of an urgent rank's refresh for a
+whole REFI are outside the specification, because no controller can refresh a
+DIMM that drops every refresh, and ``owed`` then passes the limit by one for
+each such interval.
+
+The DIMM model counts, per rank, REFI intervals elapsed since the
 first refresh minus refreshes received. That count must never exceed
 ``POSTPONE_MAX + 1``. With no refresh pulled in, no rank therefore goes longer
 than ``(POSTPONE_MAX + 1) x tREFI`` without its refresh, and each pulled-in
@@ -1173,9 +1187,11 @@ REBUILDING    in service, erased at or above    sf_rebuild at the join
 ============= ================================= =====================================
 
 Firmware may write KILLED to any channel through ``CHAN_CMD`` at any time.
-Writing HEALTHY is accepted only while ``CTRL.ENABLE`` is clear. Writes of
-ISOLATED or REBUILDING are ignored. A channel that has missed writes returns
-to service only through a rebuild.
+Writing HEALTHY is accepted only while ``CTRL.ENABLE`` is clear. The channel
+then takes its group's next command as its DIMM stands, so HEALTHY is only for
+a channel that has missed no command. Any other returns through a rebuild.
+Writes of ISOLATED or REBUILDING are ignored. A ``CHAN_CMD`` write takes
+effect in the cycle before ``pready``, as ``CTRL.ENABLE`` does.
 
 The alert of a KILLED channel is ignored, whatever killed it (retry limit,
 bucket, stuck alert or a ``CHAN_CMD`` write). It is taken again from the cycle
@@ -1227,9 +1243,9 @@ A rebuild of channel c runs as follows.
    ``STATUS.REBUILD_DONE`` is set, an ``ERR_REBUILD`` entry with DEV 0 is
    logged and ``IRQ_STATUS.REBUILD`` is set.
 
-The join REFab counts as one refresh of its rank and clears any refreshes
-pulled in before it (see refresh and row hammer), and its RAA reduction and
-tracker effects are applied at retirement like those of any REFab. An alert
+The join REFab counts as one refresh of its rank, after which an ``owed``
+below zero is raised to zero (see refresh and row hammer). Its RAA reduction
+and tracker effects are applied at retirement like those of any REFab. An alert
 during the join is retried like any other. A join REFab returned by the retry
 is owed again and goes out later as an ordinary refresh, to all five channels.
 Firmware must not hold a rank in self-refresh (``SCHED_SR.RANKS``) while a
@@ -1267,9 +1283,9 @@ could not be sent while the maintenance entries were busy are caught up
 later. SHARE may be changed during a rebuild. The new value
 applies from the cycle after the register write, and the tokens already in the
 bucket are kept, except that no step is admitted while SHARE is 0. Under
-saturated host traffic each group's walk advances at ``SHARE / 256`` lines per
-cycle within 5%. For example, SHARE 32 (25% of the data bus) gives one line
-every 8 cycles per group.
+saturated host traffic, with eight bank groups of four banks, each group's
+walk advances at ``SHARE / 256`` lines per cycle within 5%. For example,
+SHARE 32 (25% of the data bus) gives one line every 8 cycles per group.
 
 A group holds at most 128 maintenance steps in flight, shared by the walk and
 scrub, and the walk keeps at most 256 lines between the watermark
@@ -1313,18 +1329,25 @@ of it reaches any channel, not even one that a retry returns.
 ``STATUS.INIT_BUSY`` then clears once no command of the list is unretired, and
 ``INIT_DONE`` stays clear.
 
+The join is the cycle in which both groups acknowledge the quiesce of step 3.
+A kill takes effect even in the cycle in which c changes state, and every stop
+releases the quiesce, so both groups resume picking.
+
 =========================================== ===========================================================
 Event                                       Outcome
 =========================================== ===========================================================
 Another channel killed before the join      c returns to KILLED. With two channels killed every read is
-(while c is ISOLATED)                       UE.
-c killed by firmware before the join        c stays KILLED.
-Another channel killed after the join       c stays in service in state REBUILDING with its watermark
-                                            frozen, so lines below the watermark read correctly and
-                                            lines at or above it read as UE, even those written by
-                                            hosts after the join.
+                                            UE.
+c killed before the join (firmware or stuck c stays KILLED. This includes a kill from the join until c
+alert)                                      is REBUILDING, in the cycle of that change too.
+Another channel killed after the join (from the join completes: c becomes REBUILDING with both
+the join on)                                watermarks at zero and gets the join REFabs of step 3. The
+                                            walk then stops, and c stays in service in state
+                                            REBUILDING with its watermark frozen, so lines below the
+                                            watermark read correctly and lines at or above it read as
+                                            UE, even those written by hosts after the join.
 c killed after the join (firmware or stuck  c stays KILLED and every line is rebuilt from the other
-alert)                                      four, as before the rebuild.
+alert), once c is REBUILDING                four, as before the rebuild.
 ``CTRL.ENABLE`` cleared                     the rebuild pauses. The init list plays on, a join that has
                                             not started waits and no walk step is admitted. A join
                                             already under way completes, and walk steps in flight
@@ -1361,7 +1384,9 @@ the last entry's wait has elapsed and every command of the list has retired
 (see Alert retry). INIT_DONE clears when the player starts again, and
 ``CTRL.INIT_START`` is ignored while INIT_BUSY is set. MRR results
 are captured per group and channel in the MRR registers, which hold the last
-MRR's value. The firmware's waits must meet every DRAM
+MRR's value. An MRR's value reaches the MRR registers ``rd_lat`` cycles after
+the MRR, which can be after INIT_DONE, so a list that ends with an MRR gives it
+a wait of at least ``RD_LAT_MAX``. The firmware's waits must meet every DRAM
 timing constraint between the list's commands, because the player checks
 none.
 
