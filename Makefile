@@ -139,13 +139,18 @@ model:
 formal:
 	bash formal/run_formal.sh $(BUILD)/formal
 
-# Beyond-design trials at their full count through the AXI ports
+# Beyond-design trials at their full count through the AXI ports. BEYOND_DEAD picks what the
+# dead channel does: mixed, killed, garbage, zeros, ones, silence, stale or other.
+BEYOND_DEAD   ?= mixed
+BEYOND_TRIALS ?= 100000
+BEYOND_LOG    := $(BUILD)/beyond/test_beyond_design.$(BEYOND_DEAD).log
+
 beyond-design:
 	SF_TEST_JOBS=1 bash dv/run_tests.sh $(BUILD)/beyond test_smoke
-	$(BUILD)/beyond/obj/Vtb_top +TEST=test_beyond_design +SEED=91 +TABLES=$(BUILD)/beyond/gen +TRIALS=100000 \
-	  +verilator+rand+reset+2 +verilator+seed+91 > $(BUILD)/beyond/test_beyond_design.full.log 2>&1; \
-	  grep -v "^  miss" $(BUILD)/beyond/test_beyond_design.full.log | tail -n 5; \
-	  grep -q "^TEST PASSED: test_beyond_design" $(BUILD)/beyond/test_beyond_design.full.log
+	$(BUILD)/beyond/obj/Vtb_top +TEST=test_beyond_design +SEED=91 +TABLES=$(BUILD)/beyond/gen \
+	  +TRIALS=$(BEYOND_TRIALS) +DEAD=$(BEYOND_DEAD) +verilator+rand+reset+2 +verilator+seed+91 > $(BEYOND_LOG) 2>&1; \
+	  grep -v "^  miss" $(BEYOND_LOG) | tail -n 5; \
+	  grep -q "^TEST PASSED: test_beyond_design" $(BEYOND_LOG)
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth

@@ -179,7 +179,17 @@ Kind Dead DIMM (``set_dead``)
 4    silence, no read data at all (MRR included)
 5    the burst of another address (column bit 0 flipped, else the last
      burst written elsewhere)
+6    a failed address path, the stored burst of another written line of
+     the subchannel
 ==== ==================================================================
+
+Kind 6 tries, for each read, one neighbour of the line: column bit 0, bank
+group bit 0 or bank bit 0 flipped, or one coordinate bit at random, with
+equal odds. When that line has been written its burst is returned, and
+otherwise the burst of a written line drawn at random. The DIMM keeps a list
+of its written lines while this fault is set, and ``near_reads`` and
+``far_reads`` count the two cases, so a test can show that neighbours were
+served.
 
 Device and dead-DIMM faults other than silence do not touch MRR data.
 

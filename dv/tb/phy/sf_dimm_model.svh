@@ -102,6 +102,9 @@ class sf_dimm_model;
   int        dev_kind[10];
   bit [7:0]  dev_pattern[10];
   int        dead_kind;
+  bit [31:0] other_lines[$];
+  int        near_reads;
+  int        far_reads;
   bit        ca_pending;
   bit        crc_pending;
 
@@ -311,6 +314,8 @@ class sf_dimm_model;
 
   function void set_dead(int kind);
     dead_kind = kind;
+    other_lines.delete();
+    if (kind == 6) foreach (mem[addr]) other_lines.push_back(addr);
   endfunction
 
   function void inject_ca_parity();
@@ -329,6 +334,7 @@ class sf_dimm_model;
   endfunction
 
   function void poke(bit [31:0] addr, bit [639:0] burst);
+    if (dead_kind == 6 && !mem.exists(addr)) other_lines.push_back(addr);
     if (fill == null) begin
       mem[addr] = burst;
       return;
@@ -1103,6 +1109,31 @@ class sf_dimm_model;
     return 1;
   endfunction
 
+  // Failed address path: a written line one coordinate bit away when there is one, else any
+  // other written line. Column 0 against 1 and neighbouring bank groups and banks come first.
+  protected function bit [31:0] misdirected(bit [31:0] addr);
+    dram_addr_t near;
+    bit [31:0]  other;
+    near = dram_addr_t'(addr);
+    case ($urandom % 4)
+      0: near.col[0] ^= 1'b1;
+      1: near.bg[0] ^= 1'b1;
+      2: near.bank[0] ^= 1'b1;
+      default: near = dram_addr_t'(addr ^ (32'd1 << ($urandom % DramAddrWidth)));
+    endcase
+    if (mem.exists(32'(near))) begin
+      near_reads++;
+      return 32'(near);
+    end
+
+    far_reads++;
+    for (int tries = 0; tries < 8 && other_lines.size() != 0; tries++) begin
+      other = other_lines[$urandom % other_lines.size()];
+      if (other != addr && mem.exists(other)) return other;
+    end
+    return addr ^ 32'd1;
+  endfunction
+
   protected function void apply_faults(bit [31:0] addr, inout bit [639:0] data);
     bit [3:0] nibble;
     case (dead_kind)
@@ -1122,6 +1153,10 @@ class sf_dimm_model;
         if (mem.exists(addr ^ 32'd1)) data = mem[addr ^ 32'd1];
         else if (any_write && last_wr_addr != addr) data = peek(last_wr_addr);
         else data = {20{32'h5a5a_c3c3}};
+        return;
+      end
+      6: begin
+        data = peek(misdirected(addr));
         return;
       end
       default: ;

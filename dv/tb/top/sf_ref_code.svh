@@ -2,6 +2,7 @@
 
 typedef bit [9:0][7:0] sf_cw_t;
 typedef sf_cw_t [7:0]  sf_chan_cws_t;
+typedef bit [7:0][7:0] sf_hash_t;
 
 typedef struct packed {
   sf_chan_cws_t  cw;
@@ -137,16 +138,16 @@ class sf_ref_code;
   endfunction
 
   // Address key
-  function bit [7:0] hash(bit group, dram_addr_t addr);
-    bit [39:0] word;
-    bit [7:0]  fold;
-    word = {7'd0, group, addr.rank, addr.bg, addr.bank, addr.row, addr.col};
-    fold = word[7:0] ^ word[15:8] ^ word[23:16] ^ word[31:24] ^ word[39:32];
-    return (fold == 0) ? 8'h01 : fold;
+  function sf_hash_t hash(dram_addr_t addr);
+    bit [31:0] word;
+    sf_hash_t  h;
+    word = {2'(addr.rank), 3'(addr.bg), 2'(addr.bank), 18'(addr.row), 7'(addr.col)};
+    for (int w = 0; w < 8; w++) h[w] = {word[4 * w +: 4], 4'(w + 1)};
+    return h;
   endfunction
 
-  function bit [7:0] key(bit [7:0] h, int chan, int w);
-    return mul(mul(h, ChanFactor[chan]), 8'(1 << w));
+  function bit [7:0] key(sf_hash_t h, int chan, int w);
+    return mul(h[w], ChanFactor[chan]);
   endfunction
 
   // Burst bit 40b + i is lane i of beat b. Pin bit p of a device sits in beat 2w for p < 4 and
@@ -218,7 +219,7 @@ class sf_ref_code;
     end
   endfunction
 
-  function void add_key(ref sf_chan_cws_t cws, input bit [7:0] h, input int chan);
+  function void add_key(ref sf_chan_cws_t cws, input sf_hash_t h, input int chan);
     bit [7:0] k;
     for (int w = 0; w < 8; w++) begin
       k = key(h, chan, w);
@@ -230,8 +231,8 @@ class sf_ref_code;
   // Stored bursts of a line, key included
   function void stripe_bursts(bit [2047:0] line, bit group, dram_addr_t addr, output bit [639:0] bursts[5]);
     sf_chan_cws_t cws[5];
-    bit [7:0]     h;
-    h = hash(group, addr);
+    sf_hash_t     h;
+    h = hash(addr);
     stripe_cws(line, cws);
     for (int c = 0; c < 5; c++) begin
       add_key(cws[c], h, c);
@@ -248,7 +249,7 @@ class sf_ref_code;
   endfunction
 
   // Decode one channel's received burst with the marks of its rank
-  function sf_chan_dec_t decode_burst(bit [639:0] burst, bit [7:0] h, int chan, int marks, int mark0,
+  function sf_chan_dec_t decode_burst(bit [639:0] burst, sf_hash_t h, int chan, int marks, int mark0,
                                       int mark1);
     sf_chan_dec_t result;
     sf_chan_cws_t cws;

@@ -76,7 +76,7 @@ class sf_ref_ras;
 
   function bit random_faults(bit group);
     foreach (dev_kind[g, c, d]) if (g == group && dev_kind[g][c][d] == 4) return 1;
-    foreach (dead_kind[g, c]) if (g == group && (dead_kind[g][c] == 1 || dead_kind[g][c] == 5)) return 1;
+    foreach (dead_kind[g, c]) if (g == group && (dead_kind[g][c] == 1 || dead_kind[g][c] >= 5)) return 1;
     return 0;
   endfunction
 
@@ -114,6 +114,18 @@ class sf_ref_ras;
         code.stripe_bursts(other_line, group, other_addr, other);
         burst = other[chan];
       end
+      6: begin
+        for (int i = 0; i < 64; i++) other_line[32 * i +: 32] = $urandom;
+        other_addr = addr;
+        case ($urandom % 4)
+          0: other_addr.col[0] ^= 1'b1;
+          1: other_addr.bg[0] ^= 1'b1;
+          2: other_addr.bank[0] ^= 1'b1;
+          default: do other_addr = dram_addr_t'($urandom); while (other_addr == addr);
+        endcase
+        code.stripe_bursts(other_line, group, other_addr, other);
+        burst = other[chan];
+      end
       default: ;
     endcase
 
@@ -144,7 +156,7 @@ class sf_ref_ras;
     sf_chan_cws_t cws[5];
     bit           erased[5];
     bit           missing;
-    bit [7:0]     h;
+    sf_hash_t     h;
     int           count;
     int           erased_chan;
     int           candidate;
@@ -155,7 +167,7 @@ class sf_ref_ras;
     sf_cw_t       rebuilt;
     int           differ;
 
-    h    = code.hash(group, addr);
+    h    = code.hash(addr);
     rank = int'(addr.rank);
     code.stripe_bursts(line, group, addr, stored);
 
@@ -315,7 +327,7 @@ class sf_ref_ras;
     bit            unmarked[5];
     bit            missing;
     bit [639:0]    burst;
-    bit [7:0]      h;
+    sf_hash_t      h;
     int            rank;
     int            count;
     int            erased_chan;
@@ -325,7 +337,7 @@ class sf_ref_ras;
     int            dev;
     sf_cw_t        rebuilt;
 
-    h    = code.hash(group, addr);
+    h    = code.hash(addr);
     rank = int'(addr.rank);
     ev.mismatch = 0;
     ev.unblamed = 0;

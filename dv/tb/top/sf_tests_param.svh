@@ -1141,7 +1141,8 @@ class test_beyond_design extends sf_param_test_base;
       2:       return "zeros";
       3:       return "all ones";
       4:       return "silence";
-      default: return "stale data";
+      5:       return "stale data";
+      default: return "other lines";
     endcase
   endfunction
 
@@ -1150,6 +1151,7 @@ class test_beyond_design extends sf_param_test_base;
     int        batch;
     int        done;
     int        flagged;
+    int        wrong;
     int        dead_chan;
     int        dead_kind;
     int        bad_chan;
@@ -1160,9 +1162,25 @@ class test_beyond_design extends sf_param_test_base;
     string     listed[$];
     sf_axi_txn reads[$];
     int        killed;
+    string     mode;
+    int        fixed_kind;
     bit [2047:0] written[bit [39:0]];
 
     if (!$value$plusargs("TRIALS=%d", trials)) trials = 20000;
+
+    // Behaviour of the dead channel
+    if (!$value$plusargs("DEAD=%s", mode)) mode = "mixed";
+    case (mode)
+      "mixed", "killed": fixed_kind = 0;
+      "garbage":         fixed_kind = 1;
+      "zeros":           fixed_kind = 2;
+      "ones":            fixed_kind = 3;
+      "silence":         fixed_kind = 4;
+      "stale":           fixed_kind = 5;
+      "other":           fixed_kind = 6;
+      default: sf_tb_report::fail($sformatf("unknown +DEAD=%s", mode));
+    endcase
+
     env.fw.boot();
     make_pool(1024);
     foreach (pool[i]) begin
@@ -1177,16 +1195,17 @@ class test_beyond_design extends sf_param_test_base;
     killed  = -1;
     done    = 0;
     flagged = 0;
+    wrong   = 0;
 
     while (done < trials) begin
-      // The second half runs with the dead channel killed by firmware
-      if (killed < 0 && done >= trials / 2) begin
+      // Dead channel killed by firmware, from the start or for the second half
+      if (killed < 0 && (mode == "killed" || (mode == "mixed" && done >= trials / 2))) begin
         killed = int'($urandom % 5);
         env.kill_channel(killed);
       end
 
       dead_chan = (killed >= 0) ? killed : int'($urandom % 5);
-      dead_kind = 1 + int'($urandom % 5);
+      dead_kind = (fixed_kind != 0) ? fixed_kind : 1 + int'($urandom % 5);
       do bad_chan = int'($urandom % 5); while (bad_chan == dead_chan);
       dev[0] = int'($urandom % 10);
       do dev[1] = int'($urandom % 10); while (dev[1] == dev[0]);
@@ -1208,7 +1227,8 @@ class test_beyond_design extends sf_param_test_base;
       env.drain();
       foreach (reads[i]) begin
         if (reads[i].resp == 2'b10) flagged++;
-        else
+        else if (reads[i].resp == 2'b00 && reads[i].rline != written[reads[i].line]) wrong++;
+        if (reads[i].resp != 2'b10)
           listed.push_back($sformatf("line %0h group %0d: response %0d with %s data; %s", reads[i].line,
                                      reads[i].group, reads[i].resp,
                                      (reads[i].rline == written[reads[i].line]) ? "right" : "wrong", setting));
@@ -1218,8 +1238,8 @@ class test_beyond_design extends sf_param_test_base;
     end
     env.sb.list_misses = 0;
 
-    $display("beyond design: %0d of %0d trials flagged uncorrectable (%0.3f%%, target 99.9%%), %0d not flagged",
-             flagged, done, 100.0 * real'(flagged) / real'(done), done - flagged);
+    $display("beyond design, dead channel %s: %0d of %0d trials flagged uncorrectable (%0.3f%%, target 99.9%%), %0d not flagged, %0d OKAY with wrong data",
+             mode, flagged, done, 100.0 * real'(flagged) / real'(done), done - flagged, wrong);
     foreach (listed[i]) $display("  miss %0d: %s", i, listed[i]);
     if (real'(flagged) < 0.999 * real'(done))
       sf_tb_report::error($sformatf("only %0d of %0d beyond-design trials flagged uncorrectable", flagged, done));
