@@ -65,7 +65,20 @@ test_beyond_design           seeded trials through the ports of two unmarked fai
                              stuck at 0 or 1, random, one lane) in one channel with another channel
                              dead (garbage, zeros, all ones, silence, stale data), killed by firmware
                              in the second half. At least 99.9% return SLVERR, misses printed. The
-                             suite runs 20,000 trials, ``+TRIALS=100000`` the full count.
+                             suite runs 20,000 trials, ``+TRIALS=100000`` the full count, and
+                             ``+DEAD`` fixes the dead channel's behaviour for every trial (killed,
+                             garbage, zeros, ones, silence, stale or other, the last being the
+                             other-lines fault below).
+test_dead_channel_other_line 96 written lines of both groups in clusters of neighbours (columns 0
+                             and 1 of a row, bank groups and banks differing in bit 0, one cluster
+                             at coordinate zero). One channel, left in service, returns for every
+                             read the stored burst of another written line of its group, a
+                             neighbour where one is written. 2,400 reads, every one OKAY with the
+                             written data, and some of them served a neighbour's burst.
+                             test_beyond_design_other_line adds two unmarked devices of another
+                             channel returning random symbols, both channels drawn again every 120
+                             reads. At least 99.9% of 2,400 trials (``+TRIALS``) must return SLVERR
+                             and none may return OKAY with wrong data.
 test_never_written           reads of lines never written, one at a time and then among reads of
                              written lines on shared IDs. SLVERR on both beats, one ``ERR_UE`` entry
                              per line with SOURCE 0 and the model's channel and device, LINE_UE and
@@ -181,6 +194,14 @@ test_rebuild_share           SHARE 13, 32 and 64 (10%, 25% and 50% of the data b
                              KILLED, ERR_REBUILD with DEV 1).
 test_rebuild_share_mix       test_rebuild_share at SHARE 64 with the hosts issuing reads and writes
                              half and half, with the same checks.
+test_rebuild_share_random    SHARE 64 beside random reads of a written pool of 2,048 lines across the
+                             rows of one rank of 16 Gb devices, every port at full rate with 16
+                             requests waiting, then the same with the hosts reading and writing half
+                             and half. The data-bus use of the reads alone is printed first. In a
+                             4,000-cycle window of each, after 1,000 cycles of warm-up, progress within
+                             5% of SHARE / 256 lines per cycle and the data bus at least 80% busy, in
+                             each group, printed with the cycle account, the write batches and the
+                             walk's blocked-cause account.
 test_pick_rank_switch        two ranks, open page, and reads of one row of rank 0 on all four ports
                              over every bank group, kept queued without a gap. Odd seeds send six reads
                              to rank 1 in each group, one at a time and 600 cycles apart. The RD of
@@ -329,6 +350,28 @@ test_rebuild_reset_mid       ``CTRL.ENABLE`` cleared while the rebuild list play
                              reset in mid-walk under traffic. After the reset every channel reads
                              HEALTHY and the watermarks zero, firmware kills the channel again and a
                              new rebuild starts from the first line.
+test_rebuild_join_kill_own   an idle block with one rank rebuilds channel 1, then channel 2, at SHARE
+                             64 with a three-entry list (a wait, a PREab and an MRW). An undisturbed
+                             rebuild first finds the cycle at which the join REFab reaches the PHY,
+                             then each rebuild has a ``CHAN_CMD`` kill of the rebuilt channel
+                             complete at one offset from 14 cycles before that cycle to 6 after it,
+                             every cycle. Each time the channel reads KILLED and the others HEALTHY,
+                             ``REBUILD_BUSY`` clears within 4,000 cycles with ``REBUILD_DONE``
+                             clear, exactly one ``ERR_REBUILD`` entry with DEV 1 is logged,
+                             ``IRQ_STATUS.REBUILD`` is set, host reads are answered with their data
+                             within 4,000 cycles, both groups refresh a channel in service within
+                             two REFI, and the DIMMs see no violation.
+test_rebuild_join_kill_other the sweep of test_rebuild_join_kill_own with a kill of another channel
+                             instead, for the pairs (rebuilt, killed) 2 and 3, 1 and 4, 4 and 0,
+                             with a reset and boot after each rebuild. Either the rebuilt channel is
+                             KILLED again and took no command after its list, or it reads
+                             REBUILDING with both watermarks at zero for 2,000 cycles and every
+                             channel in service, the rebuilt one included, received the join REFab
+                             of every rank in both groups. From the first command after the list on
+                             the rebuilt channel on, no channel takes an ACT or column command for a
+                             rank and group before that REFab. The stop, log, interrupt, read, refresh
+                             and DIMM checks are those of test_rebuild_join_kill_own, with every
+                             read expected SLVERR.
 ============================ ==========================================================================
 
 Use case 4: row hammer
@@ -347,6 +390,16 @@ test_row_hammer              two to four rows in four banks per group and twelve
                              since its last RFM or window start against the threshold. Seeds 11 to
                              24, and 31 and 32 in ``make test-long``, cover the ranges of the
                              thresholds as the next table gives.
+test_urgent_bank_block       same-bank refresh at REFI 544 and POSTPONE_MAX 1, so every refresh set is
+                             urgent from its due point, beside hot-row RFMsb (HOT_ROW.THRESHOLD 21,
+                             RAA.IMT 500). Closed-page reads and writes, half and half, of three rows
+                             of bank index 0 and one row of each other index, all in bank group 0 of
+                             both groups, over 24 refresh intervals. The due points come from REFI and
+                             the CTRL.ENABLE write, and the sets sent from the REFsb on the PHY. While
+                             a rank is urgent, no ACT may reach the bank index of its next REFsb more
+                             than three cycles after the due point or after the REFsb before it,
+                             because a request takes three cycles to its ACT. Each group must issue an
+                             RFM while its rank is urgent, or the case was not reached.
 ============================ ==========================================================================
 
 From seed 11 on, one bank per group takes every hammered row (three rows, or
@@ -432,6 +485,11 @@ test_full_rate               every port reading and writing at full rate. Lines 
                              maximum is printed.
 test_rb2_full_rate_rebuild   the second test_full_rate mix beside a rebuild at SHARE 64. At least 85%
                              of the peak, every read within the bound, walk progress printed.
+                             test_rb2_full_rate_rebuild_far runs the same mix in row 512 of every
+                             bank, which the walk does not reach, first alone and then beside a
+                             rebuild at SHARE 64, each measured over 1,600 cycles after 150, with
+                             the same checks beside the rebuild. Lines per cycle, data-bus use per
+                             group and walk progress are printed.
 test_random_all              constrained-random reads and writes on all ports against the reference
                              memory.
 test_page_policy             the same random traffic under open, closed and adaptive page policy.
@@ -714,6 +772,16 @@ test_scrub_quiesce           a slower timing set committed while patrol offers a
                              then the fast set. The commit completes and reads back, patrol resumes
                              with no line skipped or read twice, every visited line is written back
                              once with its data, and the DIMMs see no violation.
+test_commit_retire           ``CTRL.COMMIT`` writes that complete 0 to 25 cycles after a REFsb of an
+                             idle block (every offset), then 40 commits under random traffic, then
+                             eight rebuild joins, half of them under traffic. A command that reaches
+                             the PHY in cycle t retires at ``t + CA_WINDOW``, a WR at
+                             ``t + ALERT_WINDOW``. No STATUS read may show ``COMMIT_PENDING`` clear
+                             before every command on the PHY ahead of the commit write has retired.
+                             Under traffic the first ACT or column command after the quiesce must
+                             not come before those commands and the quiesce PREabs have retired.
+                             The first command after the list on the rebuilt channel (its join
+                             REFab) must not reach the PHY before every earlier command has retired.
 test_leak_meets_charge       ``RAS_DEV.LEAK`` 1 (one leak per 40-cycle sweep) and THRESHOLD 40. Lines
                              of a failed device read one at a time, 100 cycles apart per group, take
                              no mark although 48 are charged, and DEV_CE counts every line. Then
@@ -744,6 +812,16 @@ test_demand_cap              an unmarked failed device. One demand scrub per lin
                              requests.
 test_second_mark             a second device fails behind one mark. It takes the second mark and the
                              channel stays in service.
+test_second_mark_rebuilt     firmware marks device 2 of group 0 rank 0 channel 1, then devices 2 and
+                             6 return random symbols, with both thresholds at 3 and no leak. Each
+                             line makes the channel suspect and its rebuild names device 6, which
+                             takes the second mark at the third line (MARK 0x1612). DEV_CE and MARK
+                             after every line, CHAN_UE1 counting the three suspect lines, channel 1
+                             HEALTHY. Two more devices then fail, so every line is suspect, and the
+                             bucket kill must come with exactly the threshold'th line, which shows
+                             that the second mark left the channel bucket empty. Every read correct.
+                             test_second_mark_rebuilt_reset does the same at the reset thresholds
+                             (16 and 64), with no leak.
 test_two_marks_garbage       a channel with both marks used dies. Every line rebuilt from parity.
 test_error_log               alert retries on two channels, never-written lines, corrections of one
                              device until its bucket takes a mark, suspect lines until a channel
@@ -761,7 +839,8 @@ Unit benches
 
 ``ecc_unit`` drives sf_ecc and sf_raim with vectors from galois: every single
 symbol error in every position, every pair of erasures, key vectors for every
-hash value with stale, misdirected, zero and stuck-at-1 bursts, the decode rules
+hash byte of every codeword with stale, misdirected, zero and stuck-at-1
+bursts, bursts of neighbouring lines read at each other's address, the decode rules
 for E empty, one and two channels, and the three-symbol limit with and without
 marks.
 
@@ -985,7 +1064,7 @@ RW-4    test_rw4_long_pulse
 R2-1    test_rebuild_stale_ue, model replay_msgs
 R2-2    test_alert_late_read, test_alert_killed_deadline, model replay_msgs
 R2-3    ecc_unit, test_dead_channel
-R2-4    test_second_mark
+R2-4    test_second_mark, test_second_mark_rebuilt, test_second_mark_rebuilt_reset
 R2-5    test_two_marks_garbage, ecc_unit
 R2-6    test_second_stuck_alert, model issue_pipe
 M-1     test_alert_retry, models replay_msgs and issue_pipe

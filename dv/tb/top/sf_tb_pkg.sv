@@ -32,5 +32,8 @@ package sf_tb_pkg;
   `include "sf_tests_writeback.svh"
   `include "sf_tests_maint.svh"
   `include "sf_tests_pick.svh"
+  `include "sf_tests_join.svh"
+  `include "sf_tests_urgent.svh"
+  `include "sf_tests_key.svh"
   `include "sf_tests.svh"
 endpackage

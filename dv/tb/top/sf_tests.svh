@@ -809,6 +809,9 @@ function automatic sf_test_base sf_test_create(string name);
       if (extra == null) extra = sf_test_create_writeback(name);
       if (extra == null) extra = sf_test_create_maint(name);
       if (extra == null) extra = sf_test_create_pick(name);
+      if (extra == null) extra = sf_test_create_join(name);
+      if (extra == null) extra = sf_test_create_urgent(name);
+      if (extra == null) extra = sf_test_create_key(name);
       return extra;
     end
   endcase

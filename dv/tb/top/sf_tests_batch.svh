@@ -548,6 +548,220 @@ class test_rb2_full_rate_rebuild extends sf_rebuild_test_base;
   endtask
 endclass
 
+// The full-rate mix in row 512 of every bank, far from the rows the walk reads and writes, first
+// alone and then beside a rebuild at SHARE 64
+class test_rb2_full_rate_rebuild_far extends sf_rebuild_test_base;
+  localparam int Lines  = 4096;
+  localparam int Row    = 512;
+  localparam int Warmup = 150;
+  localparam int Span   = 1600;
+  localparam int Limit  = 32;
+
+  function new();
+    super.new("test_rb2_full_rate_rebuild_far");
+    watchdog = 400000;
+  endfunction
+
+  // Lines per cycle on both data buses over the window, and the share of cycles each bus is busy
+  task run_mix(bit [39:0] base, output real util[2], input string what);
+    sf_full_rate_mix mix;
+    mix = new(env);
+    mix.start(base, base + 40'(Lines), Lines, Limit);
+    env.wait_cycles(Warmup);
+    env.stats_clear();
+    env.wait_cycles(Span);
+    util[0] = env.utilization(0);
+    util[1] = env.utilization(1);
+    env.bus.report(what);
+    env.bus.report_batches(what);
+    mix.finish();
+  endtask
+
+  task body();
+    sf_full_rate_mix mix;
+    dram_addr_t      addr;
+    bit [39:0]       base;
+    int              victim;
+    int              bound;
+    string           terms;
+    bit [31:0]       first[2];
+    bit [31:0]       last[2];
+    real             alone[2];
+    real             util[2];
+    real             walked[2];
+
+    boot();
+
+    // Row 512 of every bank holds lines base to base + 8191 with the reset map. The mix reads
+    // the lower half and writes the upper half.
+    addr     = '0;
+    addr.row = RowWidth'(Row);
+    base     = env.map.encode(0, addr);
+    fill_walk_region(2048);
+    for (int i = 0; i < Lines; i++) begin
+      while (env.agent[i % 4].pending() > 48) env.wait_cycles(1);
+      void'(env.write_line(i % 4, base + 40'(i), 8'(i % 4), env.random_line_data()));
+    end
+    env.drain();
+
+    // The mix alone
+    run_mix(base, alone, "RB-2 far rows alone");
+    $display("RB-2 far rows without a rebuild, %0d reads per port at most: data bus %0.3f lines per cycle (group 0 %0.1f%%, group 1 %0.1f%% busy)",
+             Limit, alone[0] + alone[1], 100.0 * alone[0], 100.0 * alone[1]);
+
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    replace_dimms(victim, 0);
+    check_values = 0;
+    poll_gap     = 256;
+    begin_rebuild(victim, 64);
+    wait_join();
+
+    // The same mix beside the walk
+    mix   = new(env);
+    bound = mix.read_bound(Limit, 64, terms);
+    mix.start(base, base + 40'(Lines), Lines, Limit);
+    env.wait_cycles(Warmup);
+    env.fw.read_walk(first);
+    env.stats_clear();
+    env.wait_cycles(Span);
+    util[0] = env.utilization(0);
+    util[1] = env.utilization(1);
+    env.bus.report("RB-2 far rows beside a rebuild");
+    env.bus.report_batches("RB-2 far rows beside a rebuild");
+    env.fw.read_walk(last);
+    for (int g = 0; g < 2; g++) walked[g] = real'(walk_index(last[g]) - walk_index(first[g])) / real'(Span);
+    mix.finish();
+
+    $display("RB-2 far rows beside a rebuild at SHARE 64, %0d reads per port at most: data bus %0.3f lines per cycle (group 0 %0.1f%%, group 1 %0.1f%% busy), target 1.70; walk %0.4f and %0.4f lines per cycle, SHARE / 256 = 0.2500",
+             Limit, util[0] + util[1], 100.0 * util[0], 100.0 * util[1], walked[0], walked[1]);
+    if (util[0] + util[1] < 1.7)
+      sf_tb_report::error($sformatf("full-rate mix in far rows beside a rebuild moves %0.3f lines per cycle, below 85%% of the peak",
+                                    util[0] + util[1]));
+    mix.check_latency(bound, terms, "RB-2 far rows beside a rebuild");
+
+    stop_background();
+    kill_rebuilding("end of test");
+  endtask
+endclass
+
+// Random lines across rows at full rate beside a walk at SHARE 64, hosts reading and then
+// reading and writing half and half
+class test_rebuild_share_random extends sf_rebuild_test_base;
+  localparam int Share  = 64;
+  localparam int Lines  = 2048;
+  localparam int Queued = 16;
+  localparam int Warmup = 1000;
+  localparam int Window = 4000;
+
+  int  feeding;
+  bit  stop_feed;
+
+  function new();
+    super.new("test_rebuild_share_random");
+    watchdog = 400000;
+  endfunction
+
+  // Each port keeps Queued requests waiting behind its outstanding limits, write_pct of them writes
+  task start_feed();
+    for (int p = 0; p < 4; p++) begin
+      automatic int port = p;
+      feeding++;
+      fork
+        begin
+          bit [39:0] line;
+          while (!stop_feed) begin
+            while (env.agent[port].ar_queue.size() + env.agent[port].aw_queue.size() >= Queued && !stop_feed)
+              env.wait_cycles(1);
+            if (stop_feed) break;
+            line = pool[$urandom % pool.size()];
+            if (($urandom % 100) < write_pct) void'(env.write_line(port, line, random_id(), env.random_line_data()));
+            else void'(env.read_line(port, line, random_id()));
+          end
+          feeding--;
+        end
+      join_none
+    end
+  endtask
+
+  task stop_all();
+    stop_feed = 1;
+    while (feeding != 0) env.wait_cycles(1);
+    stop_feed = 0;
+  endtask
+
+  // Walk rate and bus use over one window, checked against the share and 80%
+  task window(string what);
+    bit [31:0] first[2];
+    bit [31:0] last[2];
+    longint    t0;
+    real       target;
+    real       rate[2];
+    real       util[2];
+    env.wait_cycles(Warmup);
+    env.fw.read_walk(first);
+    t0 = env.now();
+    env.stats_clear();
+    blocked_open();
+    env.wait_cycles(Window);
+    blocked_close();
+    env.fw.read_walk(last);
+    target = real'(Share) / 256.0;
+    for (int g = 0; g < 2; g++) begin
+      rate[g] = real'(walk_index(last[g]) - walk_index(first[g])) / real'(env.now() - t0);
+      util[g] = env.utilization(g);
+    end
+    $display("SHARE %0d, random lines across rows, %s: walk %0.4f and %0.4f lines per cycle, target %0.4f (SHARE / 256), data bus %0.1f%% and %0.1f%% busy, target 80%%",
+             Share, what, rate[0], rate[1], target, 100.0 * util[0], 100.0 * util[1]);
+    env.bus.report($sformatf("SHARE %0d walking, %s", Share, what));
+    env.bus.report_batches($sformatf("SHARE %0d walking, %s", Share, what));
+    blocked_report($sformatf("SHARE %0d walking, %s", Share, what));
+    for (int g = 0; g < 2; g++) begin
+      if (rate[g] < 0.95 * target || rate[g] > 1.05 * target)
+        sf_tb_report::error($sformatf("%s: group %0d walks %0.4f lines per cycle, more than 5%% from %0.4f", what, g,
+                                      rate[g], target));
+      if (util[g] < 0.8)
+        sf_tb_report::error($sformatf("%s: group %0d data bus %0.1f%% busy while the walk runs, below 80%%", what, g,
+                                      100.0 * util[g]));
+    end
+  endtask
+
+  task body();
+    int victim;
+
+    boot();
+    fill_walk_region(longint'(3 * Warmup + 2 * Window) * Share / 256 + 2048);
+    make_pool(Lines);
+    prefill();
+    victim = int'($urandom % 5);
+    kill_channel(victim);
+    replace_dimms(victim, 0);
+    check_values = 0;
+    poll_gap     = 256;
+
+    set_backpressure(100, 0);
+    id_count  = 64;
+    write_pct = 0;
+    start_feed();
+    env.wait_cycles(Warmup);
+    env.stats_clear();
+    env.wait_cycles(Window);
+    $display("random lines across rows, hosts reading alone: data bus %0.1f%% and %0.1f%% busy", 100.0 * env.utilization(0),
+             100.0 * env.utilization(1));
+
+    begin_rebuild(victim, Share);
+    wait_join();
+    window("hosts reading");
+    write_pct = 50;
+    window("hosts reading and writing half and half");
+    stop_all();
+
+    stop_background();
+    kill_rebuilding("end of test");
+    quiet();
+  endtask
+endclass
+
 // test_rebuild_share at SHARE 64 with the hosts reading and writing half and half
 class test_rebuild_share_mix extends test_rebuild_share;
   function new();
@@ -562,11 +776,15 @@ function automatic sf_test_base sf_test_create_batch(string name);
   test_rb3_writeback_batch   writeback_batch;
   test_rb2_full_rate_rebuild full_rate_rebuild;
   test_rebuild_share_mix     share_mix;
+  test_rb2_full_rate_rebuild_far full_rate_far;
+  test_rebuild_share_random  share_random;
   case (name)
     "test_rb4_rready_low":        begin rready_low = new(); return rready_low; end
     "test_rb3_writeback_batch":   begin writeback_batch = new(); return writeback_batch; end
     "test_rb2_full_rate_rebuild": begin full_rate_rebuild = new(); return full_rate_rebuild; end
     "test_rebuild_share_mix":     begin share_mix = new(); return share_mix; end
+    "test_rb2_full_rate_rebuild_far": begin full_rate_far = new(); return full_rate_far; end
+    "test_rebuild_share_random":  begin share_random = new(); return share_random; end
     default: return null;
   endcase
 endfunction
