@@ -112,11 +112,18 @@ Not yet verified or measured
        entries and addresses cut to four lines. At 8 entries and at full size
        abc pdr had not finished after several minutes, so the full size is
        left to simulation (``tb_formal_maint`` and the scheduler bench's
-       collide run). The channel decoder is checked bounded at depth 5 for one failed
-       device in every codeword and for two marked devices. That check covers
-       one free input after reset, and that it stands for every input rests on
-       the decoder pipeline having no feedback. k-induction, with and without
-       invariants on the stage registers, did not finish in 20 to 30 minutes.
+       collide run). The channel decoder checks (one failed device in every
+       codeword, two marked devices) and the address-key checks need a bound
+       of 6, the first at which the proof checks a result, and at that bound
+       they give no answer within the CPU limit of 240 s. ``ecc/single``,
+       ``ecc/marks``, ``ecc/key_data`` and ``ecc/key_parity`` are therefore
+       listed in ``dv/tests/known_issues.txt``, which excuses exactly that
+       result and never a counterexample. The same properties are checked by
+       the ECC unit bench's vectors and by ``tb_formal_ecc`` in Verilator,
+       but not for every input. A bounded check covers one free input after reset, and that it
+       stands for every input rests on the decoder pipeline having no
+       feedback. k-induction, with and without invariants on the stage
+       registers, did not finish in 20 to 30 minutes.
        The replay buffer is proved without a bound to neither drop nor
        duplicate a command, but only at a depth of 4 with ``alert_window`` 2
        and ``ca_window`` 1. Other windows and the full depth of 64 are left

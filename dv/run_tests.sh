@@ -79,6 +79,8 @@ run_one() {
     line="PASS $name seed $seed ($seconds s)"
   else
     reason="$(grep -m 1 "^TEST FAILED" "$log" | cut -c 1-200)"
+    # An assertion stops the run before the test can print its result
+    [ -z "$reason" ] && reason="$(grep -m 1 "%Error" "$log" | cut -c 1-200)"
     [ $code -eq 124 ] && reason="wall-clock time-out after $limit s"
     [ -z "$reason" ] && reason="exit $code, no result line"
     line="FAIL $name seed $seed ($seconds s): $reason"

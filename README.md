@@ -166,7 +166,7 @@ and at most 3.4 GB.
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
 | `make beyond-design` | passes, 99.984% flagged (16 of 100,000 trials not flagged); the trials took 82 s of one core after a build of 418 s |
 | `make test-long` | all seven runs pass, 2 h 23 min of wall time in all on six cores of an eight-core machine: test_rebuild_full 1 (whole walk of 2^21 lines per group and patrol pass, 14.2 million cycles, 2 h 16 min), test_row_hammer 31 (14.6 million cycles, 1 h 48 min) and 32 (17.5 min), test_pt3_walk_tail 3 and 4 (whole walks, 1 h 55 min and 1 h 54 min) and the refresh bench's long_hot_sb and long_raa_ab (4 min each) (test plan, Long runs) |
-| `make formal` | maintenance write-back dirty check proved without a bound, also while a write-back waits in the step table for its batch (4 table entries, 2 maintenance read and 2 write entries); replay buffer proved without a bound to neither drop nor duplicate a command (depth 4); decoder check of depth 5 passes for one failed device and for two marked devices; the SVA forms pass in Verilator |
+| `make formal` | maintenance write-back dirty check proved without a bound, also while a write-back waits in the step table for its batch (4 table entries, 2 maintenance read and 2 write entries); replay buffer proved without a bound to neither drop nor duplicate a command (depth 4); the decoder and address-key checks at depth 6 give no answer within the CPU limit and are listed known issues; the SVA forms pass in Verilator |
 
 ## Running
 
