@@ -348,20 +348,21 @@ class test_third_device extends sf_ras_test_base;
     if (mark[12:0] != two_marks())
       sf_tb_report::error($sformatf("MARK of channel %0d changed to %04h", marked_chan, mark));
 
-    // Each threshold crossing of the third device charges the channel bucket once, on top of the
-    // suspect lines of the second device. Reads are one at a time and no leak falls in the test, so
-    // the kill must come with exactly the crossing that fills the bucket.
+    // Each threshold crossing of the third device charges the channel bucket once. The suspect
+    // lines of the second device were rebuilt and named it, so they charged its bucket and not the
+    // channel's (interface specification, Decode rules). Reads are one at a time and no leak falls
+    // in the test, so the kill must come with exactly the crossing that fills the bucket.
     threshold = env.fw.dev_threshold;
     crossings = third_count / threshold;
     if (state[2 * marked_chan +: 2] == 2'(CH_KILLED)) begin
-      if (third_count != threshold * (env.fw.chan_threshold - suspects))
+      if (third_count != threshold * env.fw.chan_threshold)
         sf_tb_report::error($sformatf("channel %0d killed after %0d lines of device %0d, %0d expected (%0d suspect lines, thresholds %0d and %0d)",
-                                      marked_chan, third_count, dev_third, threshold * (env.fw.chan_threshold - suspects),
+                                      marked_chan, third_count, dev_third, threshold * env.fw.chan_threshold,
                                       suspects, threshold, env.fw.chan_threshold));
       if (!status[SF_REG_IRQ_STATUS_CHAN_KILL_LSB]) sf_tb_report::error("IRQ_STATUS.CHAN_KILL not set by the kill");
       if (lost_after == lost_before && total_kills != 1)
         sf_tb_report::error($sformatf("%0d ERR_CHAN_KILL entries for channel %0d", total_kills, marked_chan));
-    end else if (crossings + suspects >= env.fw.chan_threshold) begin
+    end else if (crossings >= env.fw.chan_threshold) begin
       sf_tb_report::error($sformatf("channel %0d still in state %0d after %0d threshold crossings of device %0d and %0d suspect lines, RAS_CHAN threshold %0d",
                                     marked_chan, state[2 * marked_chan +: 2], crossings, dev_third, suspects,
                                     env.fw.chan_threshold));
