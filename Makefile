@@ -148,7 +148,7 @@ BEYOND_LOG    := $(BUILD)/beyond/test_beyond_design.$(BEYOND_DEAD).log
 beyond-design:
 	SF_TEST_JOBS=1 bash dv/run_tests.sh $(BUILD)/beyond test_smoke
 	$(BUILD)/beyond/obj/Vtb_top +TEST=test_beyond_design +SEED=91 +TABLES=$(BUILD)/beyond/gen \
-	  +TRIALS=$(BEYOND_TRIALS) +DEAD=$(BEYOND_DEAD) +verilator+rand+reset+2 +verilator+seed+91 > $(BEYOND_LOG) 2>&1; \
+	  +TRIALS=$(BEYOND_TRIALS) +DEAD=$(BEYOND_DEAD) +WATCHDOG=2000000000 +verilator+rand+reset+2 +verilator+seed+91 > $(BEYOND_LOG) 2>&1; \
 	  grep -v "^  miss" $(BEYOND_LOG) | tail -n 5; \
 	  grep -q "^TEST PASSED: test_beyond_design" $(BEYOND_LOG)
 

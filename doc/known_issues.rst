@@ -21,27 +21,44 @@ Not working as specified
    * - Item
      - Reason
    * - Data-bus use while the walk runs at SHARE 64 (design review rows RB-5, PT-5 and MS-1)
-     - test_rebuild_share (seed 73) meets SHARE 13 (0.0513 and 0.0502 lines
-       per cycle against 0.0508, data bus 90.0% and 89.5% busy) and SHARE
-       32 (0.1249 in both groups against 0.1250, bus 85.5% and 85.3%). At
-       SHARE 64 the walk takes its share, 0.2499 in both groups against
-       0.2500, but the bus is 71.2% and 70.8% busy against 80%.
-       test_rebuild_share_mix (hosts reading and writing half and half)
-       walks 0.2495 and 0.2502 with the bus 72.9% and 73.9% busy. These are
-       the figures with the pick ranked by source. The cycle account of group
-       0 at SHARE 64, taken before that change, gives 44.6% read bursts,
-       25.0% write bursts, 11.0% turnaround and 19.3% waiting on timing with
-       host reads only (batches of exactly 50 write-backs, 5.0 turnaround
-       pairs per 1,000 cycles, about 22 cycles per pair), and 36.4%, 37.3%,
-       7.6% and 18.7% with the mix (batches of 47 bursts on average, 7.9
-       pairs per 1,000 cycles). Host traffic alone keeps the bus 84.6% to
-       87.7% busy in the same tests. The step table of 128 never refused a
-       step, and the maintenance read entries were all taken in every window
-       (see the Scheduler and refresh specification, Sizing). Five attempts
-       made (write-back batching, the read-phase length under a full write
-       stream, the step table of 64, the step table of 128 with a trigger of
-       50 and write entries recycled within a batch, and batches that
-       over-age reads no longer cut short while write-backs are left).
+     - test_rebuild_share (seed 73, 64 random columns of one random row in
+       every bank) meets SHARE 13 (0.0503 and 0.0514 lines per cycle against
+       0.0508, data bus 88.7% and 88.9% busy) and SHARE 32 (0.1249 in both
+       groups against 0.1250, bus 83.4% and 83.6%). At SHARE 64 the walk
+       takes its share, 0.2494 and 0.2498 against 0.2500, but the bus is
+       70.2% and 70.3% busy against 80%. test_rebuild_share_mix (hosts
+       reading and writing half and half) walks 0.2513 and 0.2497 with the
+       bus 73.0% and 72.4% busy. With random lines across rows
+       (test_rebuild_share_random, a pool of 2,048 lines, seeds 1 to 4) the
+       walk keeps its share (0.2491 to 0.2496 with host reads, 0.2451 to
+       0.2570 with reads and writes half and half) and the bus is 68.8% to
+       74.0% busy with host reads and 65.1% to 68.2% with the mix. The cycle
+       account of group 0 at SHARE 64, taken before the pick was ranked by
+       source, gives 44.6% read bursts, 25.0% write bursts, 11.0% turnaround
+       and 19.3% waiting on timing with host reads only (batches of exactly
+       50 write-backs, 5.0 turnaround pairs per 1,000 cycles, about 22
+       cycles per pair), and 36.4%, 37.3%, 7.6% and 18.7% with the mix
+       (batches of 47 bursts on average, 7.9 pairs per 1,000 cycles). Host
+       traffic alone keeps the bus 84.6% to 87.7% busy in the same tests.
+       The step table of 128 never refused a step, and the maintenance read
+       entries were all taken in every window (see the Scheduler and refresh
+       specification, Sizing). Five attempts made (write-back batching, the
+       read-phase length under a full write stream, the step table of 64,
+       the step table of 128 with a trigger of 50 and write entries recycled
+       within a batch, and batches that over-age reads no longer cut short
+       while write-backs are left).
+   * - Full-rate mix beside a rebuild, in rows the walk is not passing
+     - With each port reading one sequential stream and writing another in
+       row 512 of their banks, at most 32 reads per port, the data buses
+       move 1.837 lines per cycle without a rebuild and 1.476 beside a
+       rebuild at SHARE 64 (each bus 73.8% busy, walk 0.2475 per group),
+       against at least 1.70 (test_rb2_full_rate_rebuild_far seed 1). Reads
+       also wait up to 1,277 cycles from AR to the first R beat there,
+       against the test's bound of 1,028. In row 0 of every bank, the rows
+       the walk itself is passing, the same mix moves 1.878
+       (test_rb2_full_rate_rebuild), because host and walk share open rows.
+       Where the lost cycles go has not been accounted yet, and no RTL
+       attempt has been made on it.
    * - Scheduler bench, closed-page runs
      - closed_1rank, closed_2rank and closed_4rank give 95.7%, 96.8% and
        96.0% of the activate bound, against 96.1%, 97.5% and 96.5% before
@@ -65,12 +82,6 @@ Limits of the design
        ``ALERT_WINDOW`` cycles, because it goes out alone between two quiet
        alert windows. A PDE after the closing PREab also waits a further
        ``SCHED_PD.IDLE``, because the PREab restarts the rank's idle count.
-   * - Beyond-design faults
-     - The remaining misses of the beyond-design trials are dead-channel
-       bursts of another line whose 8-bit address key equals the read line's
-       (one chance in 255), which decode clean. A key with its own address
-       byte per codeword would remove most of them but changes the address
-       key of the specification.
 
 Not yet verified or measured
 ============================
@@ -258,13 +269,19 @@ figure was measured with ``make test`` (``dv/run_tests.sh``), DDR5-6400 and
 
    * - Test
      - Reason
-   * - test_rebuild_share
-     - SHARE 64 walks 0.2499 in both groups against 0.2500, within 5%, but
-       the data bus is 71% busy while the walk runs, against 80% (see
-       above).
-   * - test_rebuild_share_mix
-     - SHARE 64 walks 0.2495 and 0.2502 against 0.2500 with the bus 73% to
-       74% busy, against 80% (see above).
+   * - test_rebuild_share seed 73
+     - SHARE 64 walks 0.2494 and 0.2498 against 0.2500, within 5%, but the
+       data bus is 70% busy while the walk runs, against 80% (see above).
+   * - test_rebuild_share_mix seed 1
+     - SHARE 64 walks 0.2513 and 0.2497 against 0.2500 with the bus 72% to
+       73% busy, against 80% (see above).
+   * - test_rebuild_share_random seeds 1 to 4
+     - With random lines across rows the bus is 68.8% to 74.0% busy with
+       host reads and 65.1% to 68.2% with reads and writes half and half,
+       against 80%, while the walk keeps its share (see above).
+   * - test_rb2_full_rate_rebuild_far seed 1
+     - 1.476 lines per cycle beside the rebuild against 1.70, and reads
+       waiting up to 1,277 cycles against 1,028 (see above).
    * - test_row_hammer seed 6
      - With all-bank refresh, RAA IMT 389, MMT 612, DEC 17, HOT_ROW 21103,
        REF_WINDOW 447 and alerts on REF and RFM, the refresh owed by rank 0

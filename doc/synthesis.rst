@@ -75,7 +75,14 @@ Results
 The figures come from one ``make synth`` run (56.8 minutes of wall time and
 8.7 GB at its peak on a shared eight-core machine) of the tree with stage 2
 of the pick in two levels, the host's return queue and the scheduler ranked
-by source.
+by source. That tree predates the address key of one hash byte per codeword
+(sf_ecc), the union of the urgent blocks and the row-command wait of the
+quiesce (the scheduler's rank and control logic), the channel charge of a
+named suspect line (sf_ras) and the kill handling of the rebuild join
+(sf_rebuild), and ``make synth`` has not been run on the RTL with them yet.
+The tables below are therefore those of the earlier tree, and the two rows
+``sf_ecc_g0`` and ``sf_ecc_g1`` are the one ``sf_ecc`` variant of today's
+script, mapped then once per group.
 
 Cells and area are counted after buffering. The own-path columns come from
 the unit runs, the block columns from the linked block, where each unit is

@@ -1130,7 +1130,7 @@ the coverage database.
 Status
 ======
 
-The test lists hold 87 top-level tests, run 150 times on fixed seeds. Every
+The test lists hold 100 top-level tests, run 176 times on fixed seeds. Every
 test that fails is listed with its reason in the known issues, and the
 unit benches under ``make test`` are:
 
@@ -1138,7 +1138,7 @@ unit benches under ``make test`` are:
 Bench        Tests   Notes
 ============ ======= ================================================
 ecc_unit     8       includes the 400,000 beyond-design trials
-sched_unit   33      includes random legal timing sets
+sched_unit   47      includes random legal timing sets
 host_unit    5       four random seeds and ``host_return_bound``
 rebuild_unit 1       includes the window wrap at 256 and its stall
 issue_unit   16

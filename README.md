@@ -93,14 +93,16 @@ to bits 11 and 12, followed by the row and rank bits, with no bank hashing.
 | Random closed-page reads, scheduler alone, 1, 2 and 4 ranks, to a random rank, bank group, bank and column in 64 rows per bank | at least 85% | 97.0%, 97.3% and 96.2% | `make test` (sched_unit) |
 | All four ports reading and writing at full rate, each port reading every fourth line of lines 0 to 4095 (row 0 of banks 0 and 1 in every bank group) and writing every fourth line of lines 4096 to 8191 (row 0 of banks 2 and 3) | at least 85% of 2.0 lines per cycle (204.8 GB/s) | 1.931 lines per cycle on the data buses (96.5%), and 1.845 (92.2%) with at most 32 reads per port | `make test` (test_full_rate) |
 | The same mix on the same lines with at most 32 reads per port beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | 1.878, with the walk at 0.2515 and 0.2515 of its 0.2500 | `make test` (test_rb2_full_rate_rebuild) |
+| The same mix with at most 32 reads per port in row 512 of the same banks, rows the walk is not passing, beside a rebuild at SHARE 64 | at least 1.70 lines per cycle | **1.476** (1.837 without the rebuild), with the walk at 0.2475 and 0.2475 and reads waiting up to 1,277 cycles; missed | `make test` (test_rb2_full_rate_rebuild_far) |
 | Degraded throughput against healthy, saturated random reads of 512 lines | within 2% | 100.7% (garbage channel killed), 101.7% (stuck alert), 99.8% with demand scrub on | `make test` (test_kill_throughput, test_demand_dead_channel) |
 | Degraded unloaded read latency against healthy | at most 2 cycles more | 0 cycles more (36 by median in test_kill_throughput, 32 and 28 in test_read_latency, a mean of 36.0 over 16 reads after a refresh of their rank in test_kill_channel seed 14) | `make test` (test_kill_throughput, test_read_latency, test_kill_channel) |
 | Unloaded read latency, AR to first R beat, `rd_lat` 10 and reset `CA_WINDOW` | about 28 cycles on a row hit (architecture budget) | 28 on a row hit, and 32 on a closed bank with its ACT and RCD | `make test` (test_read_latency) |
-| Beyond-design trials flagged uncorrectable: two failed devices in one channel while another channel is dead, the dead channel killed by firmware in half of the trials and in service in the other half, where it returns random bursts, all zeros, all ones, no data or the bursts of other lines | at least 99.9% of 100,000 | 99.984% of 100,000 through the ports (seed 91, 16 misses listed); 99.980% of the 20,000 in `make test`; every trial of the decoder bench | `make beyond-design`, `make test` (test_beyond_design, ecc_unit) |
+| Beyond-design trials flagged uncorrectable: two failed devices in one channel while another channel is dead | at least 99.9% of 100,000 | 100.000% of 100,000 through the ports (seed 91) for each behaviour of the dead channel: killed by firmware, returning random bursts, all zeros, all ones, no data, stale data of its own line, and a mix of these with half the trials killed; 100.000% of 1,000,000 with the dead channel in service returning the bursts of other lines (a failed address path); no trial returned wrong data marked OKAY; every trial of the decoder bench (399,997 of 400,000 flagged, the 3 others returned correct data) | `make beyond-design BEYOND_DEAD=mixed`, `killed`, `garbage`, `zeros`, `ones`, `silence`, `stale`, and `other` with `BEYOND_TRIALS=1000000`; `make test` (ecc_unit) |
 | DIMM model timing violations, random parameter sets and row hammer | zero | zero in every passing run | `make test` (test_random_params, test_row_hammer) |
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
-| Rebuild progress against programmed share, saturated host traffic to 64 random columns of one random row in every bank | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 90.0% and 89.5% busy, SHARE 32 with 85.5% and 85.3%, SHARE 64 at 0.2499 and 0.2499 lines per cycle against 0.2500 with the bus 71.2% and 70.8% busy (0.2495 and 0.2502 with the bus 72.9% and 73.9% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
-| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | -345.2 ps inside the scheduler, with 2,556 failing endpoints in each of its two instances and the scheduler at 2,015,123 cells with the pick in two levels; the linked block with the schedulers as timing models at +83.4 ps with no failing endpoint; 6,107,148 cells in the block | `make synth` |
+| Rebuild progress against programmed share, saturated host traffic to 64 random columns of one random row in every bank | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 88.7% and 88.9% busy, SHARE 32 with 83.4% and 83.6%, SHARE 64 at 0.2494 and 0.2498 lines per cycle against 0.2500 with the bus 70.2% and 70.3% busy (0.2513 and 0.2497 with the bus 73.0% and 72.4% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
+| Rebuild progress at SHARE 64 beside random reads of 2,048 lines across rows, and beside reads and writes half and half | within 5%, data bus at least 80% busy while the walk runs | the walk at 0.2491 to 0.2496 lines per cycle with host reads and 0.2451 to 0.2570 with the mix, against 0.2500, over seeds 1 to 4; the bus **68.8% to 74.0%** busy with host reads and **65.1% to 68.2%** with the mix; missed | `make test` (test_rebuild_share_random) |
+| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | -345.2 ps inside the scheduler, with 2,556 failing endpoints in each of its two instances and the scheduler at 2,015,123 cells with the pick in two levels; the linked block with the schedulers as timing models at +83.4 ps with no failing endpoint; 6,107,148 cells in the block; these figures are of the tree before the repairs of the rebuild join, the urgent blocks, the quiesce, the channel charge and the address key, and `make synth` has not been run since | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below) | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
@@ -125,12 +127,12 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_csr | full | 10,143 | 1,257 | +1018.0 / +1339.0 | +22.7 / +7.8 | 143-170 / 82-99 | 17 min, 4.1 GB | every control output known | passed |
 | sf_rebuild | full | 16,348 | 2,124 | +189.6 / +545.4 | +39.4 / +18.2 | 153-173 / 87-100 | 29 min, 5.6 GB | every control output known | passed |
 | sf_refresh | full, pins two tracks apart | 30,851 | 3,780 | +188.1 / +629.4 | +27.6 / +8.0 | 197-248 / 121-171 | 36 min on 4 cores, 9.6 GB | every output known | passed |
-| sf_ecc_dec | one channel's decoder (`Channel` 0) | 25,458 | 3,514 | +786.9 / +1264.0 | +21.0 / +20.3 | 169-194 / 99-117 | 37 min, 8.2 GB | every control output known | passed |
+| sf_ecc_dec | one channel's decoder (`Channel` 0), with the address key of one hash byte per codeword | 25,289 | 3,493 | +719.1 / +1231.0 | +30.4 / +20.7 | 166-192 / 97-115 | 142 min on 3 cores with 83 of them paused for memory, 8.0 GB | every control output known | passed |
 | sf_host_rd_out | R output stage of one port | 43,158 | 5,759 | +496.0 / +686.7 | +34.2 / +19.0 | 206-238 / 122-144 | 102 min with 19 paused for memory, 12.5 GB | every control output known | passed |
 | sf_host_rd_group | return buffer of one group, macros in one array with cell sites between them | 22,046 | 2,479 | +63.0 / +449.3 | +33.5 / +19.6 | 199-269 / 122-173 | 42 min, 13.1 GB | every control output known | passed |
 | sf_align | `RecordDepth` 16, macros in one array with cell sites between them | 43,265 | 5,695 | +520.6 / +662.8 | +20.7 / +10.5 | 259-354 / 148-218 | 99 min, 15.7 GB | every control output known | passed, block at `AlignRecordDepth` 16 |
 | sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 926 | 105 | +427.2 / +656.0 | +35.6 / +27.4 | 77-86 / 39-44 | 8 min, 1.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_sched_ctrl | full | 1,662 | 179 | +538.5 / +712.8 | +24.6 / +22.8 | 108-126 / 51-60 | 4 min, 1.3 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_ctrl | full | 1,477 | 150 | +525.6 / +702.1 | +27.0 / +25.3 | 86-99 / 43-50 | 5 min on 2 cores, 1.3 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
@@ -164,7 +166,7 @@ and at most 3.4 GB.
 | `make mutants` | the whole table of 43 rows: 39 killed (row 46 by the scheduler bench's run collide_read_only_24), rows 23 and 36 proved equivalent by eqy, and rows 8 and 14 survive under their two waivers; rows 45 to 57 bring back the faults of rows that had left the table |
 | coverage (in `make ci`) | 98.8% of lines, 97.7% of branches and 115 of 115 cover points over every bench and the top-level suite |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
-| `make beyond-design` | passes, 99.984% flagged (16 of 100,000 trials not flagged); the trials took 82 s of one core after a build of 418 s |
+| `make beyond-design` | passes for every dead-channel behaviour, 100.000% of 100,000 trials flagged with the default mix (145 s of one core for the trials), and 100.000% of 1,000,000 with the dead channel returning other lines' bursts (1,889 s of one core) |
 | `make test-long` | all seven runs pass, 2 h 23 min of wall time in all on six cores of an eight-core machine: test_rebuild_full 1 (whole walk of 2^21 lines per group and patrol pass, 14.2 million cycles, 2 h 16 min), test_row_hammer 31 (14.6 million cycles, 1 h 48 min) and 32 (17.5 min), test_pt3_walk_tail 3 and 4 (whole walks, 1 h 55 min and 1 h 54 min) and the refresh bench's long_hot_sb and long_raa_ab (4 min each) (test plan, Long runs) |
 | `make formal` | maintenance write-back dirty check proved without a bound, also while a write-back waits in the step table for its batch (4 table entries, 2 maintenance read and 2 write entries); replay buffer proved without a bound to neither drop nor duplicate a command (depth 4); the decoder and address-key checks at depth 6 give no answer within the CPU limit and are listed known issues; the SVA forms pass in Verilator |
 
