@@ -70,8 +70,11 @@ for sby in "$root"/formal/*/*.sby; do
       result="no CPU time recorded"
     elif [ "$result" = "PASS" ] && [ "$cpu" -gt "$cpu_limit" ]; then
       result="CPU time past ${cpu_limit} s"
-    elif [ "$result" != "PASS" ] && [ "$result" != "FAIL" ] && [ "$cpu" -ge "$cpu_limit" ]; then
-      # ulimit stopped the solver, so sby ends with ERROR
+    elif [ "$result" != "PASS" ] && [ "$result" != "FAIL" ] && { [ "$cpu" -ge "$cpu_limit" ] ||
+      { [ "$seconds" -ge "$cpu_limit" ] && grep -q "Unexpected EOF response from solver" "$dir/$task.log"; }; }; then
+      # ulimit stopped the solver, so sby ends with ERROR. A solver killed that way is not always
+      # reaped by its parent, and then its CPU time is missing from the task's, so the solver's
+      # lost pipe after at least the limit in wall time counts too.
       result="no answer within the CPU limit"
     fi
     if [ "$result" = "PASS" ]; then
