@@ -102,6 +102,7 @@ module sf_sched_rank
       logic                       present;
       logic                       sr_want;
       logic                       taken;
+      logic                       pending;
 
       req = refresh_req_i[r];
       busy = rank_busy_i[r];
@@ -170,6 +171,9 @@ module sf_sched_rank
         end
       end
 
+      pending = 1'b0;
+      for (int unsigned w = 0; w < NumWork; w++) pending |= work[w].valid;
+
       // Every forced item blocks the banks it covers, also while the rank is asleep, so the
       // blocks are in place in the cycle the rank wakes
       for (int unsigned w = 0; w < NumWork; w++) begin
@@ -194,7 +198,7 @@ module sf_sched_rank
         if (wake && exit_ok_i[r] && any_ok_i[r]) begin
           power_d[r].op = ROW_PDX;
         end
-      end else if (work != '0) begin
+      end else if (pending) begin
         // The rank command goes to the first item that has one this cycle, so the close of a
         // later item is not held up while an earlier one waits for its timing
         for (int unsigned w = 0; w < NumWork; w++) begin
