@@ -103,7 +103,7 @@ to bits 11 and 12, followed by the row and rank bits, with no bank hashing.
 | Rebuild progress against programmed share, saturated host traffic to 64 random columns of one random row in every bank | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 88.7% and 88.9% busy, SHARE 32 with 83.4% and 83.6%, SHARE 64 at 0.2494 and 0.2498 lines per cycle against 0.2500 with the bus 70.2% and 70.3% busy (0.2513 and 0.2497 with the bus 73.0% and 72.4% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Rebuild progress at SHARE 64 beside random reads of 2,048 lines across rows, and beside reads and writes half and half | within 5%, data bus at least 80% busy while the walk runs | the walk at 0.2491 to 0.2496 lines per cycle with host reads and 0.2451 to 0.2570 with the mix, against 0.2500, over seeds 1 to 4; the bus **68.8% to 74.0%** busy with host reads and **65.1% to 68.2%** with the mix; missed | `make test` (test_rebuild_share_random) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | -345.2 ps inside the scheduler, with 2,556 failing endpoints in each of its two instances and the scheduler at 2,015,123 cells with the pick in two levels; the linked block with the schedulers as timing models at +83.4 ps with no failing endpoint; 6,107,148 cells in the block; these figures are of the tree before the repairs of the rebuild join, the urgent blocks, the quiesce, the channel charge and the address key, and `make synth` has not been run since | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below) | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below). After the repairs of the rebuild join, the urgent blocks, the quiesce, the channel charge and the address key, sf_ecc_dec was laid out again clean with test_smoke passed, sf_sched_ctrl was laid out clean before the last sf_sched_rank change, sf_rebuild was routed again and its test_smoke had not ended, and sf_ecc_encoders has not been laid out again with the new key | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
 `make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces but the queue sides and sf_sched_pick), three at a
@@ -132,7 +132,7 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_host_rd_group | return buffer of one group, macros in one array with cell sites between them | 22,046 | 2,479 | +63.0 / +449.3 | +33.5 / +19.6 | 199-269 / 122-173 | 42 min, 13.1 GB | every control output known | passed |
 | sf_align | `RecordDepth` 16, macros in one array with cell sites between them | 43,265 | 5,695 | +520.6 / +662.8 | +20.7 / +10.5 | 259-354 / 148-218 | 99 min, 15.7 GB | every control output known | passed, block at `AlignRecordDepth` 16 |
 | sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 926 | 105 | +427.2 / +656.0 | +35.6 / +27.4 | 77-86 / 39-44 | 8 min, 1.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_sched_ctrl | full | 1,477 | 150 | +525.6 / +702.1 | +27.0 / +25.3 | 86-99 / 43-50 | 5 min on 2 cores, 1.3 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_ctrl | full | 1,477 | 150 | +525.6 / +702.1 | +27.0 / +25.3 | 86-99 / 43-50 | 5 min on 2 cores, 1.3 GB | every control output known | passed, block at the scheduler's layout depths; laid out before the last change to sf_sched_rank (idle power-down when no work slot is valid), which is not yet laid out |
 | sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
@@ -162,9 +162,9 @@ and at most 3.4 GB.
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | every unit bench passes (dimm 57, ecc 8, host 5, issue 16, rebuild 1, refresh 7, regs 16 and sched 36 runs, 146 in all); 148 top-level runs pass, and the two that fail are listed known issues (test_rebuild_share and test_rebuild_share_mix, on the data-bus use at SHARE 64) |
-| `make mutants` | the whole table of 43 rows: 39 killed (row 46 by the scheduler bench's run collide_read_only_24), rows 23 and 36 proved equivalent by eqy, and rows 8 and 14 survive under their two waivers; rows 45 to 57 bring back the faults of rows that had left the table |
-| coverage (in `make ci`) | 98.8% of lines, 97.7% of branches and 115 of 115 cover points over every bench and the top-level suite |
+| `make test` | from the `.ci/run` of the tree one commit before the power-down repair of sf_sched_rank (2,628 s on six jobs of a shared eight-core machine): every unit bench passes (157 runs); 165 of 176 top-level runs pass, and of the 11 that fail 8 are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_rebuild_share_random seeds 1 to 4 and test_rb2_full_rate_rebuild_far on data-bus use beside a rebuild, test_row_hammer seed 6) and 3 (test_row_hammer seed 24, test_power_down seed 13, test_dr7_power_alerts seed 66) failed on the power-down fault that the repair removes; those three pass on the current tree, which has not had a whole `.ci/run` |
+| `make mutants` | same run: 43 rows, 38 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers, and row 46 survived its scheduler-bench run and is listed as a known survivor |
+| coverage (in `make ci`) | same run: no line or branch figure under 90%; 116 of 118 cover points, ColFreshHitDropped (a listed known issue) and PowerDownEntered (never hit because of the power-down fault) missed |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
 | `make beyond-design` | passes for every dead-channel behaviour, 100.000% of 100,000 trials flagged with the default mix (145 s of one core for the trials), and 100.000% of 1,000,000 with the dead channel returning other lines' bursts (1,889 s of one core) |
 | `make test-long` | all seven runs pass, 2 h 23 min of wall time in all on six cores of an eight-core machine: test_rebuild_full 1 (whole walk of 2^21 lines per group and patrol pass, 14.2 million cycles, 2 h 16 min), test_row_hammer 31 (14.6 million cycles, 1 h 48 min) and 32 (17.5 min), test_pt3_walk_tail 3 and 4 (whole walks, 1 h 55 min and 1 h 54 min) and the refresh bench's long_hot_sb and long_raa_ab (4 min each) (test plan, Long runs) |
