@@ -95,6 +95,8 @@ module sf_sched_rank
     for (int unsigned r = 0; r < MaxRanks; r++) begin
       refresh_req_t               req;
       work_t        [NumWork-1:0] work;
+      work_t                      rfm_item;
+      work_t                      ref_item;
       logic                       forced;
       rank_level_e                level;
       logic                       busy;
@@ -124,19 +126,12 @@ module sf_sched_rank
       taken = 1'b0;
 
       // Forced work, most urgent first
-      work = '0;
-      work[0] = '{
-          valid: req.rfm_urgent,
-          target: TGT_RFM,
-          same_bank: req.rfm_same_bank,
-          bank: req.rfm_bank
-      };
-      work[1] = '{
-          valid: req.ref_urgent,
-          target: TGT_REF,
-          same_bank: req.ref_same_bank,
-          bank: req.ref_bank
-      };
+      rfm_item = '{valid: 1'b1, target: TGT_RFM, same_bank: req.rfm_same_bank, bank: req.rfm_bank};
+      ref_item = '{valid: 1'b1, target: TGT_REF, same_bank: req.ref_same_bank, bank: req.ref_bank};
+      work[0] = rfm_item;
+      work[0].valid = req.rfm_urgent;
+      work[1] = ref_item;
+      work[1].valid = req.ref_urgent;
       work[2] = '{valid: sr_want, target: TGT_SR, same_bank: 1'b0, bank: '0};
       work[3] = '{valid: quiesce_i, target: TGT_CLOSE, same_bank: 1'b0, bank: '0};
       forced = work[0].valid || work[1].valid || work[2].valid || work[3].valid;
@@ -145,29 +140,11 @@ module sf_sched_rank
       // Otherwise one refresh or RFM that is due
       if (!forced) begin
         if (req.rfm_due) begin
-          work[0] = '{
-              valid: 1'b1,
-              target: TGT_RFM,
-              same_bank: req.rfm_same_bank,
-              bank: req.rfm_bank
-          };
-          level = RANK_NORMAL;
-        end else if (req.ref_due) begin
-          work[0] = '{
-              valid: 1'b1,
-              target: TGT_REF,
-              same_bank: req.ref_same_bank,
-              bank: req.ref_bank
-          };
-          level = RANK_NORMAL;
-        end else if (req.ref_pullin && !busy) begin
-          work[0] = '{
-              valid: 1'b1,
-              target: TGT_REF,
-              same_bank: req.ref_same_bank,
-              bank: req.ref_bank
-          };
-          level = RANK_LOW;
+          work[0] = rfm_item;
+          level   = RANK_NORMAL;
+        end else if (req.ref_due || (req.ref_pullin && !busy)) begin
+          work[0] = ref_item;
+          level   = req.ref_due ? RANK_NORMAL : RANK_LOW;
         end
       end
 
