@@ -591,7 +591,11 @@ per task with the result, engine, bound, wall time and CPU time::
 and fails when any task ends in anything but PASS, or when a tool is
 missing. Each task is limited by its CPU time, 240 s by default
 (``SF_FORMAL_CPU_LIMIT``): every process of the task is stopped at that
-limit, and a task whose processes took more than it in all fails too.
+limit, and a task whose processes took more than it in all fails too. The
+task runs under a small wrapper (``formal/cpu_tree.py``) that is the
+subreaper of its processes, so a solver stopped at the limit after its parent
+has ended is reaped there and its CPU time is counted; the wrapper stops what
+the task leaves running when it ends.
 Without the anytime schedule a proof takes the same steps on every run, so
 its CPU time does not depend on how busy the machine is, where its wall time
 does. A wall-clock limit of 30 minutes per task (``SF_FORMAL_TIMEOUT``) is

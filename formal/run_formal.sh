@@ -18,8 +18,8 @@ for tool in sby yosys yosys-abc bitwuzla verilator; do
     status=1
   fi
 done
-if [ ! -x /usr/bin/time ]; then
-  echo "FAIL GNU time (/usr/bin/time) is not installed"
+if ! command -v python3 > /dev/null; then
+  echo "FAIL python3 is not installed"
   status=1
 fi
 [ $status -eq 0 ] || exit 1
@@ -57,10 +57,10 @@ for sby in "$root"/formal/*/*.sby; do
     how="$(cd "$dir" && describe "$name.sby" "$task")"
     start=$(date +%s)
     rm -f "$dir/$task.cpu"
-    # ulimit -t stops any one process past the limit, and the sum over the task's processes is
-    # checked against it afterwards
+    # ulimit -t stops any one process past the limit, and the sum over the task's processes,
+    # those their parents never reaped included, is checked against it afterwards
     (cd "$dir" && ulimit -t "$cpu_limit" &&
-      /usr/bin/time -f "%U %S" -o "$task.cpu" timeout "$wall_limit" \
+      python3 "$root/formal/cpu_tree.py" "$task.cpu" timeout "$wall_limit" \
         sby -f "$name.sby" "$task" > "$task.log" 2>&1)
     done_line='DONE (\(PASS\|FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)'
     result="$(grep -o "$done_line" "$dir/$task.log" | tail -n 1 | cut -c 7-)"
@@ -70,11 +70,8 @@ for sby in "$root"/formal/*/*.sby; do
       result="no CPU time recorded"
     elif [ "$result" = "PASS" ] && [ "$cpu" -gt "$cpu_limit" ]; then
       result="CPU time past ${cpu_limit} s"
-    elif [ "$result" != "PASS" ] && [ "$result" != "FAIL" ] && { [ "$cpu" -ge "$cpu_limit" ] ||
-      { [ "$seconds" -ge "$cpu_limit" ] && grep -q "Unexpected EOF response from solver" "$dir/$task.log"; }; }; then
-      # ulimit stopped the solver, so sby ends with ERROR. A solver killed that way is not always
-      # reaped by its parent, and then its CPU time is missing from the task's, so the solver's
-      # lost pipe after at least the limit in wall time counts too.
+    elif [ "$result" != "PASS" ] && [ "$result" != "FAIL" ] && [ "$cpu" -ge "$cpu_limit" ]; then
+      # ulimit stopped the solver, so sby ends with ERROR
       result="no answer within the CPU limit"
     fi
     if [ "$result" = "PASS" ]; then
