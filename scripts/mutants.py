@@ -13,7 +13,7 @@ import sys
 import time
 
 from run_coverage import wrapper_text
-from run_suite import BENCH_JOBS
+from run_suite import BENCH_JOBS, failure_key, known_issues, waived
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -242,30 +242,23 @@ def run_test(copy, test, build):
         return "no result", log
     if summary and int(summary.group(2)) == 0:
         return "no result", log
-    # A case that already fails without the fault, as a listed known issue, kills nothing
-    failed = re.findall(r"^FAIL:? +(\S+)", log, re.M)
-    known = known_failures()
-    if failed and all(f"{bench}/{name}" in known for name in failed):
+    # A run that already fails without the fault, as a listed known issue with its own test, seed
+    # and failure text, kills nothing; any other failure line is a kill
+    known, _ = known_issues()
+    failures = [key for key in (failure_key(bench, line) for line in log.splitlines()) if key]
+    if failures and all(waived(known, key) for key in failures):
         return "survived", log
     return "killed", log
 
 
-def known_failures():
-    path = ROOT / "dv" / "tests" / "known_issues.txt"
-    if not path.exists():
-        return set()
-    return {line.split()[0] for line in path.read_text().splitlines()
-            if line.strip() and not line.startswith("#")}
-
-
 def run(args):
-    waived = {}
+    waivers = {}
     waiver_file = ROOT / "dv" / "mutants" / "waivers.txt"
     if waiver_file.exists():
         for line in waiver_file.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 key, _, reason = line.partition(" ")
-                waived[key] = reason
+                waivers[key] = reason
     # Rows not yet killed that wait for a new test, listed like failing tests so CI still runs them.
     # A row with a proof file is never excused by this list, so a proof that stops passing fails.
     known = {}
@@ -299,9 +292,9 @@ def run(args):
         elif outcome == "equivalent":
             equivalent += 1
             status += " (proved by eqy)"
-        elif outcome == "survived" and row["id"] in waived:
+        elif outcome == "survived" and row["id"] in waivers:
             waived_count += 1
-            status += f" (waived: {waived[row['id']]})"
+            status += f" (waived: {waivers[row['id']]})"
         elif outcome == "survived" and row["id"] in known and not (PROOFS / f"{row['id']}.eqy").exists():
             known_count += 1
             status += f" (known issue: {known[row['id']]})"
