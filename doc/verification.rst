@@ -362,7 +362,9 @@ a copy of the repository, builds the bench with the usual optimization and
 runs the named run once. A fault that survives fails the target unless it is
 one of at most two waived in ``dv/mutants/waivers.txt``, each with its reason,
 or is proved equivalent by its eqy proof. A build error, a wall-clock time-out
-or a failure that is already a listed known issue is no kill. CI runs the
+or a failure that is already a listed known issue is no kill; the failure must
+match the entry of its own test, seed and failure text, as in the test stage,
+and any other failure line of the run makes it a kill. CI runs the
 whole table, and the target ends with the counts of rows run, killed, proved
 equivalent, waived, known survivors and not killed.
 
