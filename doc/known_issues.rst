@@ -233,7 +233,7 @@ Not yet verified or measured
        no piece and is timed in ``make synth`` only, which has not been run
        since the slices were added. Whole, on a die of 188 um, its detailed
        routing had passed 20 GB in both runs. sf_ecc_encoders and sf_align
-       reached 23.6 GB and 15.7 GB in detailed routing, and sf_raim whole
+       reached 21.4 GB and 15.7 GB in detailed routing, and sf_raim whole
        passed 20 GB before it was split, which limits how many layouts run
        together on a 24 GB machine. See Synthesis and timing, Layout
        results.

@@ -263,10 +263,10 @@ Piece             Top module     Size in the layout                             
 (``PNR_UNIT``)                                                                  synthesis
 ================= ============== ============================================== ===========
 sf_csr            sf_csr         full                                           7,558
-sf_rebuild        sf_rebuild     full                                           10,083
+sf_rebuild        sf_rebuild     full                                           15,099
 sf_refresh        sf_refresh     full                                           26,854
-sf_ecc_dec        sf_ecc_dec     decoder of channel 0, ``Channel`` 0            25,483
-sf_ecc_encoders   sf_ecc         five encoders, ``NumDecoders`` 0 (5)           25,391
+sf_ecc_dec        sf_ecc_dec     decoder of channel 0, ``Channel`` 0            25,278
+sf_ecc_encoders   sf_ecc         five encoders, ``NumDecoders`` 0 (5)           25,444
 sf_issue          sf_issue       ``ReplayEntries`` 16 (64)                      36,543
 sf_align          sf_align       ``RecordDepth`` 16 (64)                        27,457
 sf_raim_slice     same           codewords 0 and 1 of every burst,              10,144
@@ -291,7 +291,7 @@ sf_sched_maint    same           ``Depth`` 8 (128), ``RdDepth`` 4 (32),         
                                  ``WrDepth`` 4 (32)
 sf_sched_mode     same           ``WriteDepth`` 8 (64), ``MaintWriteDepth`` 4   810
                                  (32), ``StepDepth`` 8 (128)
-sf_sched_ctrl     same           rank and power control, full                   1,257
+sf_sched_ctrl     same           rank and power control, full                   1,503
 ================= ============== ============================================== ===========
 
 The product's values are in parentheses. The cell counts are those of the
@@ -573,16 +573,16 @@ sf_ras_scrub      10,711 0      1,563 49.9 0     0   491.8  0         21.5  1126
 sf_ras_dev        23,734 0      2,965 54.1 0     0   971.3  0         27.1  1314.0 0      17.4  24    6.7
 sf_host_wr_port   26,646 0      3,773 49.8 0     0   751.0  0         29.8  809.7  0      18.2  41    8.4
 sf_ras_bucket     29,954 0      3,871 47.3 0     0   111.2  0         39.4  842.9  0      29.3  47    9.9
-sf_ecc_encoders   34,103 0      4,651 12.6 0     0   512.8  0         45.0  1046.0 0      17.9  56    23.6
+sf_ecc_encoders   34,005 0      4,644 12.6 0     0   581.4  0         44.8  1025.0 0      19.1  47    21.4
 sf_csr            10,143 1      1,257 50.2 0     0   1018.0 0         22.7  1339.0 0      7.8   17    4.1
-sf_rebuild        16,348 0      2,124 47.7 0     0   189.6  0         39.4  545.4  0      18.2  29    5.6
+sf_rebuild        16,348 0      2,135 47.6 0     0   133.1  0         17.9  519.6  0      18.7  60    5.4
 sf_refresh        30,851 5      3,780 47.9 0     0   188.1  0         27.6  629.4  0      8.0   36    9.6
-sf_ecc_dec        25,458 0      3,514 46.5 0     0   786.9  0         21.0  1264.0 0      20.3  37    8.2
+sf_ecc_dec        25,289 0      3,493 46.6 0     0   719.1  0         30.4  1231.0 0      20.7  142   8.0
 sf_host_rd_out    43,158 0      5,759 49.1 0     0   496.0  0         34.2  686.7  0      19.0  102   12.5
 sf_host_rd_group  22,046 32     2,479 33.5 0     0   63.0   0         33.5  449.3  0      19.6  42    13.1
 sf_align          43,265 50     5,695 49.8 0     0   520.6  0         20.7  662.8  0      10.5  99    15.7
 sf_sched_mode     926    0      105   50.7 0     0   427.2  0         35.6  656.0  0      27.4  8     1.8
-sf_sched_ctrl     1,662  0      179   54.1 0     0   538.5  0         24.6  712.8  0      22.8  4     1.3
+sf_sched_ctrl     1,893  0      202   52.9 0     0   562.1  0         18.2  716.3  0      20.7  4     1.6
 sf_sched_bank     27,876 0      3,151 47.0 0     0   127.6  0         26.0  471.2  0      18.9  88    7.8
 sf_sched_enq      21,079 0      1,965 49.9 0     0   -7.7   -7.7      24.2  394.3  0      23.6  45    5.8
 sf_sched_queue    40,880 0      4,459 46.4 0     0   173.6  0         48.6  535.7  0      24.4  99    12.3
@@ -597,7 +597,8 @@ eight-core machine that also ran testbench builds and, for part of the time,
 a whole CI run, so their times vary more with the load than with their size.
 Where layouts together came near the machine's 24 GB, one was paused
 (SIGSTOP) until another had ended. The times of sf_host_rd_out,
-sf_sched_bank and sf_sched_queue include 19, 32 and 16 minutes paused. The
+sf_sched_bank, sf_sched_queue and sf_ecc_dec include 19, 32, 16 and 83
+minutes paused. The
 clock arrival at the leaves was 77 to 354 ps at the slow corner and 39 to 227 ps at the fast one,
 the widest on the large dies of sf_ecc_encoders and sf_align. Each of these
 routed netlists passes the reset check with every control output known, and
@@ -612,8 +613,8 @@ pins, 194 um square with the pins two tracks apart (the ``floorplans`` table
 of ``syn/run_pnr.sh`` gives the rule), and it routes with no violation. The
 cells then fill only 12.6% of the core, so the density target of placement
 is 0.35 to spread them under the wires of the pins. The larger die costs
-memory, and its detailed routing peaked at 23.6 GB, which leaves no room for
-another layout beside it on a 24 GB machine.
+memory, and its detailed routing peaked at 21.4 GB with six threads, which
+leaves no room for another layout beside it on a 24 GB machine.
 
 sf_ras_bucket, one group's device buckets, first ran for 55 minutes until
 the machine's out-of-memory killer stopped its detailed routing at 90%, when
@@ -628,9 +629,9 @@ hold repair added 272 buffers. An earlier run, with hold repaired to zero,
 missed hold there by 13.9 ps, which is why the flow now repairs hold to
 +20 ps.
 
-sf_rebuild's worst setup path runs from ``chan_state_i`` to ``mnt_req_o``,
-combinational through the walk's request, where the two port budgets take
-1,600 ps of the cycle. An earlier run with 50 ps of hold uncertainty missed
+sf_rebuild's worst setup path runs from ``chan_state_i`` to ``init_rd_en_o``,
+combinational through the sequencer's choice of the init-list read, where the
+two port budgets take 1,600 ps of the cycle. An earlier run with 50 ps of hold uncertainty missed
 hold at the fast corner by up to 2.0 ps on 50 endpoints, flops that feed back
 to themselves through two gates.
 
@@ -655,7 +656,7 @@ sf_ecc_dec, the decoder of channel 0, was routed first with the earlier pin
 setting (M4 and M5 only) and SDC. Its run in the table, with the current
 config and SDC, routes with no open net and no DRC violation and meets setup
 and hold at both corners. Its worst setup path runs from ``marks_i`` into the
-stage 1 registers (+786.9 ps), and its routed netlist passes the reset check,
+stage 1 registers (+719.1 ps), and its routed netlist passes the reset check,
 with ``status_o`` known on each of the 32 cycles after reset and the
 corrected burst ``data_o`` taken as data.
 

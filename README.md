@@ -103,7 +103,7 @@ to bits 11 and 12, followed by the row and rank bits, with no bank hashing.
 | Rebuild progress against programmed share, saturated host traffic to 64 random columns of one random row in every bank | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 88.7% and 88.9% busy, SHARE 32 with 83.4% and 83.6%, SHARE 64 at 0.2494 and 0.2498 lines per cycle against 0.2500 with the bus 70.2% and 70.3% busy (0.2513 and 0.2497 with the bus 73.0% and 72.4% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Rebuild progress at SHARE 64 beside random reads of 2,048 lines across rows, and beside reads and writes half and half | within 5%, data bus at least 80% busy while the walk runs | the walk at 0.2491 to 0.2496 lines per cycle with host reads and 0.2451 to 0.2570 with the mix, against 0.2500, over seeds 1 to 4; the bus **68.8% to 74.0%** busy with host reads and **65.1% to 68.2%** with the mix; missed | `make test` (test_rebuild_share_random) |
 | Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | -345.2 ps inside the scheduler, with 2,556 failing endpoints in each of its two instances and the scheduler at 2,015,123 cells with the pick in two levels; the linked block with the schedulers as timing models at +83.4 ps with no failing endpoint; 6,107,148 cells in the block; these figures are of the tree before the repairs of the rebuild join, the urgent blocks, the quiesce, the channel charge and the address key, and `make synth` has not been run since | `make synth` |
-| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below). After the repairs of the rebuild join, the urgent blocks, the quiesce, the channel charge and the address key, sf_ecc_dec was laid out again clean with test_smoke passed, sf_sched_ctrl was laid out clean before the last sf_sched_rank change, sf_rebuild was routed again and its test_smoke had not ended, and sf_ecc_encoders has not been laid out again with the new key | `make pnr` |
+| Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below). The four pieces that hold the repairs of the rebuild join, the urgent blocks, the quiesce and the address key (sf_rebuild, sf_sched_ctrl, sf_ecc_dec and sf_ecc_encoders) were laid out again on the repaired RTL, each clean, meeting setup and hold at both corners and passing the reset check and test_smoke; the repair of the channel charge is in sf_ras's logic outside its pieces, which no piece holds | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
 `make pnr` with `PNR_UNIT` set to the piece and `NUM_CORES=3` (2 for the scheduler pieces but the queue sides and sf_sched_pick), three at a
@@ -122,17 +122,17 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_ras_scrub | full | 10,711 | 1,563 | +491.8 / +1126.0 | +21.5 / +18.1 | 153-175 / 84-100 | 27 min, 6.3 GB | every control output known | passed |
 | sf_ras_dev | full | 23,734 | 2,965 | +971.3 / +1314.0 | +27.1 / +17.4 | 157-182 / 88-105 | 24 min, 6.7 GB | every control output known | passed |
 | sf_host_wr_port | `Depth` 8 | 26,646 | 3,773 | +751.0 / +809.7 | +29.8 / +18.2 | 172-205 / 100-124 | 41 min, 8.4 GB | every control output known | passed, block at `AwFifoDepth` 8 |
-| sf_ecc_encoders | the five encoders (`NumDecoders` 0), die 194 um square from its 12,805 pins | 34,103 | 4,651 | +512.8 / +1046.0 | +45.0 / +17.9 | 273-347 / 164-227 | 56 min, 23.6 GB | every control output known | passed |
+| sf_ecc_encoders | the five encoders (`NumDecoders` 0), die 194 um square from its 12,805 pins | 34,005 | 4,644 | +581.4 / +1025.0 | +44.8 / +19.1 | 264-330 / 158-215 | 47 min on 6 cores alone on the machine, 21.4 GB | every control output known | passed |
 | sf_ras_bucket | one group's device buckets | 29,954 | 3,871 | +111.2 / +842.9 | +39.4 / +29.3 | 182-209 / 107-127 | 55 min until killed for memory, then 47 min from its global route, 9.9 GB | every control output known | passed |
 | sf_csr | full | 10,143 | 1,257 | +1018.0 / +1339.0 | +22.7 / +7.8 | 143-170 / 82-99 | 17 min, 4.1 GB | every control output known | passed |
-| sf_rebuild | full | 16,348 | 2,124 | +189.6 / +545.4 | +39.4 / +18.2 | 153-173 / 87-100 | 29 min, 5.6 GB | every control output known | passed |
+| sf_rebuild | full | 16,348 | 2,135 | +133.1 / +519.6 | +17.9 / +18.7 | 150-175 / 84-100 | 60 min beside other layouts and testbench builds, 5.4 GB | every control output known | passed |
 | sf_refresh | full, pins two tracks apart | 30,851 | 3,780 | +188.1 / +629.4 | +27.6 / +8.0 | 197-248 / 121-171 | 36 min on 4 cores, 9.6 GB | every output known | passed |
 | sf_ecc_dec | one channel's decoder (`Channel` 0), with the address key of one hash byte per codeword | 25,289 | 3,493 | +719.1 / +1231.0 | +30.4 / +20.7 | 166-192 / 97-115 | 142 min on 3 cores with 83 of them paused for memory, 8.0 GB | every control output known | passed |
 | sf_host_rd_out | R output stage of one port | 43,158 | 5,759 | +496.0 / +686.7 | +34.2 / +19.0 | 206-238 / 122-144 | 102 min with 19 paused for memory, 12.5 GB | every control output known | passed |
 | sf_host_rd_group | return buffer of one group, macros in one array with cell sites between them | 22,046 | 2,479 | +63.0 / +449.3 | +33.5 / +19.6 | 199-269 / 122-173 | 42 min, 13.1 GB | every control output known | passed |
 | sf_align | `RecordDepth` 16, macros in one array with cell sites between them | 43,265 | 5,695 | +520.6 / +662.8 | +20.7 / +10.5 | 259-354 / 148-218 | 99 min, 15.7 GB | every control output known | passed, block at `AlignRecordDepth` 16 |
 | sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 926 | 105 | +427.2 / +656.0 | +35.6 / +27.4 | 77-86 / 39-44 | 8 min, 1.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_sched_ctrl | full | 1,477 | 150 | +525.6 / +702.1 | +27.0 / +25.3 | 86-99 / 43-50 | 5 min on 2 cores, 1.3 GB | every control output known | passed, block at the scheduler's layout depths; laid out before the last change to sf_sched_rank (idle power-down when no work slot is valid), which is not yet laid out |
+| sf_sched_ctrl | full | 1,893 | 202 | +562.1 / +716.3 | +18.2 / +20.7 | 110-126 / 52-60 | 4 min on 2 cores, 1.6 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
