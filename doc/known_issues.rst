@@ -178,14 +178,10 @@ Not yet verified or measured
        DDR5 timing set; write-data lanes loaded while their enable is low,
        which the PHY never samples). They are faults a test can't reach,
        not proved equivalent. Rows 23 and 36 are proved equivalent by eqy.
-       Every other row was killed by its named run in the last ``.ci/run``,
-       row 46 (a write-back met in the enqueue stage marked as issued) among
-       them. It had survived collide_24 since write batches stopped ending
-       while one of their write-backs is unpicked, because that run's host
-       writes keep nearly every batch in write mode until the write-back's
-       WR. The scheduler bench's collide_read_only_24 run sends reads only,
-       so that a batch of a single write-back ends before its WR, and it
-       kills the row in a whole ``make mutants`` run. Rows 31 and 32 moved
+       Every other row was killed by its named run in the last ``.ci/run``.
+       Row 46 (a write-back met in the enqueue stage marked as issued) is
+       killed by collide_drain_24, which sends the read of a waiting
+       write-back's line in write-mode cycles only. Rows 31 and 32 moved
        onto rewritten lines with their operators when the step table was
        added (see the planted-fault table's notes).
    * - Place and route

@@ -780,7 +780,7 @@ with a channel killed, as the latency table of the interface specification
 gives.
 
 ``dv/unit/sched/run.sh`` builds the testbench with Verilator (assertions on)
-and runs 47 fixed seeds with ``+verilator+rand+reset+2``, the last seven on
+and runs 48 fixed seeds with ``+verilator+rand+reset+2``, the last seven on
 two more models with the layout's reduced depths, three of them with one rank
 held. The sparse, ``fresh``, ``switch``, ``urgent`` and throughput runs take
 20,000 cycles, the random, ``quiesce`` and reduced runs 14,000, the retry, ``retry_write``,
@@ -813,7 +813,13 @@ cap of 128. A batch then often holds a single write-back, and the group leaves
 write mode one cycle after that write-back takes its write entry, before its
 WR, so the write-back waits for the next batch. The run fails unless such a
 batch left behind a write-back that a read had met in the enqueue stage, and
-that read must wait for it through the read phase.
+that read must wait for it through the read phase. In that run the reads of
+a waiting line are drawn in a quarter of all cycles, so many of them queue in
+the line's bank while the write-back waits, and a read that met the drain
+often sits behind them until the write-back has passed the age cap and sent
+its WR. The ``collide_drain_24`` run therefore sends the read of the oldest
+waiting line only in cycles in which the group is in write mode or enters it,
+so that it meets most drains with no older read of its line ahead of it.
 The ``late_enable`` runs hold ``CTRL.ENABLE``
 clear for 3,000 cycles with a 16-cycle power-down timer and a self-refresh
 request already programmed.
@@ -901,7 +907,7 @@ We also ran ``switch_51`` on a copy of the tree with the rank-switch hold
 removed. Its walk reads then waited up to 4,917 cycles and its rank-1 host
 reads up to 10,980, against 103 and 230 on the tree.
 
-All 47 runs end with zero timing violations and zero scoreboard errors, every
+All 48 runs end with zero timing violations and zero scoreboard errors, every
 request retired exactly once and the scheduler idle. At each quiesce
 acknowledge every bank was closed and no column or row command was unretired. The
 throughput runs use one rank (or the stated number), eight bank groups of four

@@ -849,7 +849,11 @@ every timing register at its minimum and at random values, read-after-write
 and write-after-write blockers including maintenance writes (also a read
 that meets a write-back in the enqueue stage), replay returns,
 the write drain watermarks, the age cap, refresh postpone and pull-in, RAA
-blocking and the hot-row tracker.
+blocking and the hot-row tracker. Its ``collide_drain_24`` run sends reads
+only, and the read of the oldest waiting write-back's line only in write-mode
+cycles, so that it meets most drains with no older reads of that line ahead of
+it. A read whose write-back its batch left behind must then wait for the WR
+through a read phase in which it could otherwise go out.
 
 ``refresh_unit`` drives sf_refresh alone from a stand-in of the scheduler and
 the issue stage. It hammers eight banks of one rank of 16 Gb devices with ACTs
@@ -1138,7 +1142,7 @@ unit benches under ``make test`` are:
 Bench        Tests   Notes
 ============ ======= ================================================
 ecc_unit     8       includes the 400,000 beyond-design trials
-sched_unit   47      includes random legal timing sets
+sched_unit   48      includes random legal timing sets
 host_unit    5       four random seeds and ``host_return_bound``
 rebuild_unit 1       includes the window wrap at 256 and its stall
 issue_unit   16

@@ -110,6 +110,13 @@ run collide_24 +mode=random +seed=24 +verilator+seed+24 +cycles=10000 +collide
 run collide_read_only_24 +mode=random +seed=24 +verilator+seed+24 +cycles=10000 +collide \
   +rd_rate=40 +wr_rate=0 +mnt_rate=1 +age_cap=128
 
+# The same with the read of the oldest waiting line sent in write-mode cycles only, so it meets
+# most drains. Drawn in a quarter of all cycles, reads of that line pile up while it waits, and
+# the read that meets the drain sits behind them in its bank until the write-back it met passes
+# the age cap, so the WR goes first whatever the read's blocker says.
+run collide_drain_24 +mode=random +seed=24 +verilator+seed+24 +cycles=10000 +collide +collide_drain \
+  +rd_rate=40 +wr_rate=0 +mnt_rate=1 +age_cap=128
+
 # Power-down and self-refresh programmed before enable, which holds them off
 for seed in 16 17; do
   run "late_enable_${seed}" +mode=random +seed=${seed} +verilator+seed+${seed} +cycles=10000 +late_enable=3000

@@ -46,6 +46,10 @@ module tb_sched
   // step table, so that a read meets the write-back in the enqueue stage in the cycle a batch
   // drains it and must wait for it, and a write lands while it waits or in that cycle
   bit    collide;
+  // +collide_drain: the read of the oldest waiting write-back's line is sent in every cycle in
+  // which the group is in write mode or enters it and in no other, so that it meets most drains
+  // without a backlog of older reads of that line in its bank
+  bit    collide_drain;
   bit    collide_due;
   longint collide_line;
   int    collisions;
@@ -1199,7 +1203,12 @@ module tb_sched
       end
     end
 
-    if (collide && generating && waiting.size() > 0 && ($urandom % 4) == 0) begin
+    if (collide_drain) begin
+      if (generating && waiting.size() > 0 && u_sched.write_mode_next) begin
+        collide_due  = 1'b1;
+        collide_line = waiting[0];
+      end
+    end else if (collide && generating && waiting.size() > 0 && ($urandom % 4) == 0) begin
       collide_due  = 1'b1;
       collide_line = waiting[0];
     end
@@ -1825,6 +1834,7 @@ module tb_sched
     debug_writes = $test$plusargs("debug_writes");
     retry_write = $test$plusargs("retry_write");
     collide = $test$plusargs("collide");
+    collide_drain = $test$plusargs("collide_drain");
     collide_due = 1'b0;
     collide_line = 0;
     collide_writes = 0;
