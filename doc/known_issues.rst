@@ -150,9 +150,9 @@ Not yet verified or measured
        reaches it.
    * - Setup timing before placement
      - ``make synth`` misses 400 MHz at the slow corner inside the
-       scheduler, by 345.2 ps before placement, with 2,556 failing
+       scheduler, by 396.2 ps before placement, with 2,613 failing
        endpoints in each of its two instances. The linked block with the
-       schedulers as timing models meets it with +83.4 ps. The scheduler is
+       schedulers as timing models meets it with +63.5 ps. The scheduler is
        flattened after mapping, so the failing path has no names in the
        report. It runs from a register through a carry chain and about 70
        further cells into a bank of registers, and the previous run, with
@@ -161,7 +161,7 @@ Not yet verified or measured
        that feed it. The two-level pick is also 693,212 cells at full size
        against 251,830 for one level, because each of its 128 level-1 group
        searches spans every entry of its side, and the scheduler grew to
-       2,015,123 cells. Both are to be fixed in the RTL.
+       2,015,647 cells. Both are to be fixed in the RTL.
    * - Setup timing with wires
      - Timing with placed cells and routed wires is known only for the
        units that have been laid out (see Place and route). Stage 2 of the

@@ -72,17 +72,11 @@ path is exact. We estimate that this needs about 18 GB and have not run it.
 Results
 =======
 
-The figures come from one ``make synth`` run (56.8 minutes of wall time and
-8.7 GB at its peak on a shared eight-core machine) of the tree with stage 2
-of the pick in two levels, the host's return queue and the scheduler ranked
-by source. That tree predates the address key of one hash byte per codeword
-(sf_ecc), the union of the urgent blocks and the row-command wait of the
-quiesce (the scheduler's rank and control logic), the channel charge of a
-named suspect line (sf_ras) and the kill handling of the rebuild join
-(sf_rebuild), and ``make synth`` has not been run on the RTL with them yet.
-The tables below are therefore those of the earlier tree, and the two rows
-``sf_ecc_g0`` and ``sf_ecc_g1`` are the one ``sf_ecc`` variant of today's
-script, mapped then once per group.
+The figures come from one ``make synth`` run (56.2 minutes of wall time and
+8.7 GB at its peak on a shared eight-core machine) of the tree with the
+repairs of the rebuild join, the urgent blocks, the quiesce, the channel
+charge and the address key, the pick in two levels and the scheduler ranked
+by source.
 
 Cells and area are counted after buffering. The own-path columns come from
 the unit runs, the block columns from the linked block, where each unit is
@@ -92,30 +86,31 @@ the path group of the paths that end in it.
 Unit         Inst Cells     Logic (um2) Macros Own WNS   Own TNS       Block WNS  Block
                                                 (ps)      (ps)          (ps)       failing
 ============ ==== ========= =========== ====== ========= ============= ========== =========
-sf_sched     2    2,015,123 223,926     32     -345      -472,686      met        0
+sf_sched     2    2,015,647 223,987     32     -396      -499,791      met        0
 sf_host      1    969,881   120,748     128    783       0             met        0
-sf_ecc_g0    1    193,246   25,168      0      996       0             met        0
-sf_ecc_g1    1    193,248   25,168      0      996       0             met        0
-sf_ras       1    191,802   23,275      0      713       0             met        0
+sf_ecc       2    193,442   25,186      0      996       0             met        0
+sf_ras       1    191,810   23,271      0      614       0             met        0
 sf_refresh   2    37,524    4,624       5      1,012     0             121        0
 sf_raim      2    57,862    8,169       0      1,844     0             met        0
 sf_issue     2    75,079    9,354       1      1,301     0             met        0
 sf_align     2    78,675    10,951      50     1,345     0             met        0
-sf_rebuild   1    19,419    2,421       0      1,037     0             met        0
+sf_rebuild   1    19,429    2,422       0      1,021     0             met        0
 sf_csr       1    10,523    1,328       1      1,261     0             met        0
 sf_top glue  1    503       62          0                              met        0
 ============ ==== ========= =========== ====== ========= ============= ========== =========
 
-The block has 6,107,148 cells, 0.71 mm2 of logic and 305 macros with
+The block has 6,108,604 cells, 0.71 mm2 of logic and 305 macros with
 0.08 mm2. The linked run, with the schedulers as timing models, gives a
-worst slack of +83.4 ps and no failing endpoint, on the pick's stop input
+worst slack of +63.5 ps and no failing endpoint, on the pick's stop input
 of the scheduler. With the scheduler's own paths added the worst slack is
--345.2 ps, with 2,556 failing endpoints in each scheduler, so the block
+-396.2 ps, with 2,613 failing endpoints in each scheduler, so the block
 misses 400 MHz at the slow corner before placement, inside the scheduler.
+The run of the tree before the five repairs gave the scheduler -345.2 ps
+with 2,556 failing endpoints, and the linked block +83.4 ps.
 The scheduler's netlist is flattened after mapping and its cells have no
 names, so the report does not say which submodule the worst path ends in.
 It starts at a register with a fanout of about 50, runs through a carry
-chain of eight AO21 cells and about 70 further cells with several buffer
+chain of seven AO21 cells and about 70 further cells with several buffer
 trees, and ends at a bank of registers. The previous ``make synth`` run,
 made before the pick was ranked by source and split into two levels, gave
 the scheduler 1,468,342 cells and +241.3 ps of its own. The two-level pick
@@ -140,41 +135,37 @@ Cells per submodule
 -------------------
 
 The two largest units, counted by Yosys before flattening and buffering, in
-the previous ``make synth`` run, before the pick was ranked by source and
-split into two levels. A row counts the cells of every instance of that module, without those of its
-own submodules.
+the same run. A row counts the cells of every instance of that module,
+without those of its own submodules.
 
 ================= ==== ========= ================= ==== =========
 sf_sched          Inst Cells     sf_host           Inst Cells
 ================= ==== ========= ================= ==== =========
-sf_sched_queue    2    822,040   sf_host_rd_table  4    394,689
-sf_sched_hazard   1    205,196   sf_host_rd_out    4    158,072
-sf_sched_bank     1    102,089   sf_fifo           8    79,220
-sf_sched_maint    1    57,577    sf_host_wr_port   4    67,940
-sf_sched_enq      1    20,816    sf_smear          70   34,750
-sf_smear          34   20,906    sf_map            8    28,811
-sf_ffs            15   14,262    sf_host_wr_group  2    25,004
-sf_onehot_select  4    12,240    sf_ffs            26   20,316
-sf_sched_pick     1    7,550     sf_host_rd_group  2    18,422
-sf_fifo           1    15,007    sf_host_pick      18   6,276
-sf_sched_mode     1    2,419     sf_host_free      8    5,014
-sf_sched          1    2,197     sf_onehot_enc     8    1,496
-others            5    1,525     others            9    436
+sf_sched_queue    2    884,384   sf_host_rd_table  4    400,919
+sf_sched_level1   2    327,936   sf_host_rd_out    4    158,072
+sf_smear          274  179,174   sf_fifo           8    79,220
+sf_ffs            136  139,662   sf_host_wr_port   4    67,940
+sf_sched_bank     1    105,584   sf_smear          70   34,750
+sf_sched_maint    1    55,973    sf_map            8    28,811
+sf_sched_pick     1    43,810    sf_host_wr_group  2    25,004
+sf_sched_enq      1    21,132    sf_ffs            26   20,316
+sf_fifo           1    15,007    sf_host_rd_group  2    18,422
+sf_sched_hazard   1    10,004    sf_host_pick      18   6,276
+sf_sched_mode     1    2,646     sf_host_free      8    5,014
+sf_sched_rank     1    1,763     sf_onehot_enc     8    1,496
+others            8    2,547     others            9    980
 ================= ==== ========= ================= ==== =========
 
 Two submodules are above 150,000 cells per instance:
 
-* ``sf_sched_queue`` (about 410,000 cells per side) holds the 160 read or
+* ``sf_sched_queue`` (about 442,000 cells per side) holds the 160 read or
   96 write entries with their addresses, blockers and row-hit bits, and an
   older-same-bank matrix of N by N bits per side. The matrix lets stage 1
   find every bank's oldest row hit and oldest request with AND-OR
   reductions instead of age compares. Its flops and the per-bank reductions
   over all entries are most of the count.
-* ``sf_sched_hazard`` (203,338 cells) looks up each of the 256 candidates'
-  registered bank and rank in the busy masks of every bank and rank, which
-  is a selection over all banks per mask and candidate. That replaces the
-  per-entry address compares against the last two picks, which were the
-  slowest path of the block.
+* ``sf_sched_level1`` (about 164,000 cells per side) is level 1 of the
+  pick, and each of its 128 group searches spans every entry of its side.
 
 The host's read tables and read output stages pass 150,000 cells only in
 total over their four ports (about 99,000 and 40,000 per port).
@@ -191,16 +182,16 @@ is the largest step in each tool, as the table shows, so run it with
 ======== =============== ==================== ===================
 Unit     Yosys           OpenROAD buffering   OpenSTA with model
 ======== =============== ==================== ===================
-sf_sched 11 min, 5.2 GB  8 min, 5.8 GB        3 min, 4.1 GB
-sf_host  5 min, 3.6 GB   4 min, 3.9 GB        1 min, 2.7 GB
-block                                         2 min, 6.9 GB
+sf_sched 22 min, 8.0 GB  15 min, 8.3 GB       17 min, 6.1 GB
+sf_host  6 min, 3.6 GB   6 min, 3.9 GB        1 min, 2.7 GB
+block                                         3 min, 7.0 GB
 ======== =============== ==================== ===================
 
 Every other unit takes less than 5 minutes and 1 GB in each step. Most of
 the scheduler's OpenSTA time goes into extracting its timing model.
 ``SYNTH_REUSE=1`` keeps each unit netlist and unit timing run that is newer
 than its input, so re-timing the block after a change to a few small units
-takes minutes rather than the hour and a half of the schedulers. The script
+takes minutes rather than the scheduler's 54 minutes. The script
 stops with an error when a unit netlist, a buffered netlist, a timing model
 or a report is missing.
 
