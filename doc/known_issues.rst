@@ -67,6 +67,19 @@ Not working as specified
        with the step table, because maintenance entries are now mapped
        apart from step slots, and how much of the drop is the stream and
        how much the scheduler has not been separated.
+   * - CI time on two cores
+     - ``.ci/run`` on two cores took 129.5 minutes and passed every check,
+       which misses the target of 80 minutes and passes the hard limit of
+       120. A whole run takes about 255 minutes of CPU time: 121 in the
+       top-level suite, 65 in the planted faults, 43 in the unit benches and
+       19 in the formal stage, of which 16 go to the four decoder checks
+       that run to their CPU limit. The longest top-level runs are
+       test_pick_hit_behind_miss (637 s on a loaded machine), the four seeds
+       of test_pick_urgent_hits and of test_urgent_bank_block (about 1,000 s
+       and 1,200 s) and the two of test_pick_rank_switch (544 s). The test
+       lists and limits are unchanged, and no attempt at a shorter run has
+       been made yet. The six-core run took 47.7 minutes beside the two-core
+       run, against 30 minutes on eight idle cores, which were not measured.
 
 Limits of the design
 ====================
@@ -142,8 +155,8 @@ Not yet verified or measured
        assertions and the testbench's replay check).
    * - Coverage
      - The last ``.ci/run`` built every bench and the top-level suite with
-       coverage on and measured 98.6% of lines and 97.7% of branches over
-       the whole RTL, and 117 of 118 cover points. The one never hit is
+       coverage on and measured 98.6% of lines and 97.9% of branches over
+       the whole RTL, and 122 of 123 cover points. The one never hit is
        ``ColFreshHitDropped``, the drop of a fresh RD after the choice when
        a row command of its cycle goes to its bank. It is a second guard
        behind the count of every valid entry of the bank, and no run

@@ -416,13 +416,14 @@ maint/cover      dirty drops (during the wait and  smtbmc bitwuzla   12 cycles  
                  in the drain cycle), poison
                  write-back and slot reuse are
                  reachable
-ecc/single       one failed device corrected in    smtbmc bitwuzla   6 cycles      no result
+ecc/single       one failed device corrected in    smtbmc bitwuzla   6 cycles      no answer
                  every codeword
-ecc/marks        two marked devices corrected      smtbmc bitwuzla   6 cycles      no result
-ecc/key_data     burst read at another address is  smtbmc bitwuzla   6 cycles      no result
+ecc/marks        two marked devices corrected      smtbmc bitwuzla   6 cycles      no answer
+ecc/key_data     burst read at another address is  smtbmc bitwuzla   6 cycles      no answer
                  UE exactly where the hash bytes
-                 differ, up to one mark (channel 1)
-ecc/key_parity   the same for the parity channel   smtbmc bitwuzla   6 cycles      no result
+                 differ, up to one mark
+                 (channel 1)
+ecc/key_parity   the same for the parity channel   smtbmc bitwuzla   6 cycles      no answer
 replay/col       replay buffer neither drops nor   abc pdr           unbounded,    PASS
                  duplicates a column command                         depth 4
 replay/row       same for a REF, RFM or            abc pdr           unbounded,    PASS
@@ -601,7 +602,8 @@ the task leaves running when it ends.
 Without the anytime schedule a proof takes the same steps on every run, so
 its CPU time does not depend on how busy the machine is, where its wall time
 does. A wall-clock limit of 30 minutes per task (``SF_FORMAL_TIMEOUT``) is
-kept only against a hang. In the eight-core ``.ci/run`` the whole target took 135 s beside
-the other stages, its tasks running one after another. The decoder checks
-and their Verilator bench take most of that, and the maintenance and replay
+kept only against a hang. In the last ``.ci/run`` (six cores) the whole
+target took 1,156 s and 1,119 s of CPU time beside the other stages, its
+tasks running one after another. The four decoder checks take about 245 s
+each, because they run to the CPU limit, and the maintenance and replay
 proofs take under a minute each.

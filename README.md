@@ -162,9 +162,9 @@ and at most 3.4 GB.
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | from the `.ci/run` of the tree one commit before the power-down repair of sf_sched_rank (2,628 s on six jobs of a shared eight-core machine): every unit bench passes (157 runs); 165 of 176 top-level runs pass, and of the 11 that fail 8 are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_rebuild_share_random seeds 1 to 4 and test_rb2_full_rate_rebuild_far on data-bus use beside a rebuild, test_row_hammer seed 6) and 3 (test_row_hammer seed 24, test_power_down seed 13, test_dr7_power_alerts seed 66) failed on the power-down fault that the repair removes; those three pass on the current tree, which has not had a whole `.ci/run` |
-| `make mutants` | same run: 43 rows, 38 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers, and row 46 survived its scheduler-bench run and is listed as a known survivor |
-| coverage (in `make ci`) | same run: no line or branch figure under 90%; 116 of 118 cover points, ColFreshHitDropped (a listed known issue) and PowerDownEntered (never hit because of the power-down fault) missed |
+| `make test` | from the last `.ci/run` (2,861 s on six cores of a shared eight-core machine): every unit bench passes (158 runs); 168 of 176 top-level runs pass, and the 8 that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_rebuild_share_random seeds 1 to 4 and test_rb2_full_rate_rebuild_far on data-bus use beside a rebuild, test_row_hammer seed 6) |
+| `make mutants` | same run: 43 rows, 39 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers |
+| coverage (in `make ci`) | same run: 98.6% of lines and 97.9% of branches over the whole RTL, and by unit only the common library's lines are under 90% (77.8%); 122 of 123 cover points, ColFreshHitDropped (a listed known issue) missed |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
 | `make beyond-design` | passes for every dead-channel behaviour, 100.000% of 100,000 trials flagged with the default mix (145 s of one core for the trials), and 100.000% of 1,000,000 with the dead channel returning other lines' bursts (1,889 s of one core) |
 | `make test-long` | all seven runs pass, 2 h 23 min of wall time in all on six cores of an eight-core machine: test_rebuild_full 1 (whole walk of 2^21 lines per group and patrol pass, 14.2 million cycles, 2 h 16 min), test_row_hammer 31 (14.6 million cycles, 1 h 48 min) and 32 (17.5 min), test_pt3_walk_tail 3 and 4 (whole walks, 1 h 55 min and 1 h 54 min) and the refresh bench's long_hot_sb and long_raa_ab (4 min each) (test plan, Long runs) |
@@ -215,26 +215,23 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 
 | CI run, clean clone, empty HOME | Target | Wall time | CPU time |
 |---|---|---|---|
-| eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) on an earlier tree | 74 minutes |
-| two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | 62.1 minutes (3725 s) | 124 minutes |
-| six cores of eight, beside two build jobs of another checkout: `HOME=$(mktemp -d) JOBS=6 .ci/run` | at most 30 minutes on eight idle cores | 19.7 minutes (1184 s) | 120 minutes |
+| eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) on an earlier tree, not measured since | 74 minutes |
+| two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | **129.5 minutes (7767 s)**, missed, and past the hard limit of 120 minutes | 259 minutes |
+| six cores of eight, beside the two-core run: `HOME=$(mktemp -d) JOBS=6 taskset -c 2-7 .ci/run` | at most 30 minutes on eight idle cores | 47.7 minutes (2861 s) | 255 minutes |
 
-The two-core run was made on an earlier tree, before the codeword slices of
-sf_raim and the CPU-time limit of the formal tasks, and passed all 351 checks: lint,
-elab, 11 formal checks, 148 top-level runs, 146 bench runs, coverage and the
-43 planted-fault rows. Its two cores were its own, while the other six ran
-`make test-long` and then one layout. Within it the formal tasks took up to
-ten times their CPU time in wall time, because they share the two cores with
-the top-level build at the same priority (replay/row took 173 s), so each
-formal task is now limited by 240 s of CPU time rather than of wall time.
-The six-core run was made on this tree, with stage 2 of the pick in two
-levels, and passed all 363 checks with 98.6% of lines, 97.7% of branches and
-117 of 118 cover points (the one never hit is listed in the known issues),
-with test_row_hammer seed 6 and the two rebuild-share tests failing as
-listed known issues. The
-eight-core time is from an earlier tree with 321 checks, before the step
-table of 128, the host return queue and the tests added with them, and has
-not been measured again on idle cores.
+The two-core and six-core runs were made side by side on one eight-core
+machine, the six-core run on this tree and the two-core run on the tree one
+commit of the scheduler bench earlier (without collide_drain_24). Both passed
+every check, 381 and 380: lint, elab, 9 formal checks with the four decoder
+checks as listed known issues, 176 top-level runs with the 8 listed known
+failures, every bench run, coverage and the 43 planted-fault rows. A whole
+run now takes about 255 minutes of CPU time, twice the 124 of the earlier
+two-core measurement: the top-level suite takes 121 of them, the planted
+faults 65, the unit benches 43 and the formal stage 19, of which 16 go to
+the four decoder checks that run to their CPU limit. On two cores the
+top-level suite alone ran for 129 minutes, so the two-core target is missed
+(see the known issues). The eight-core time is from an earlier tree with
+321 checks and has not been measured again on idle cores.
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
 hand. `make test-long` runs its top-level tests side by side from one build
