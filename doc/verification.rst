@@ -445,8 +445,9 @@ proof's path followed the machine's load. On two cores shared with the rest of
 ``make ci``, maint/prove once had not converged after 240 s (the task's
 wall-clock limit), where it takes about 15 s alone. Without the schedule each
 proof takes the same steps on every run: maint/prove took 12 to 14 s of CPU
-time alone and beside three busy processes on its core, and the whole of
-``make formal`` about two minutes on an otherwise idle core.
+time alone and beside three busy processes on its core, and the rest of
+``make formal``, without the four decoder checks that run to their CPU
+limit, about two minutes on an otherwise idle core.
 
 The replay harness, its assumptions and its planted faults are described
 in the issue stage document (Issue stage and aligner, section Replay proof).
