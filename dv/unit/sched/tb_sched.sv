@@ -1203,12 +1203,8 @@ module tb_sched
       end
     end
 
-    if (collide_drain) begin
-      if (generating && waiting.size() > 0 && u_sched.write_mode_next) begin
-        collide_due  = 1'b1;
-        collide_line = waiting[0];
-      end
-    end else if (collide && generating && waiting.size() > 0 && ($urandom % 4) == 0) begin
+    if (collide && generating && waiting.size() > 0
+        && (collide_drain ? u_sched.write_mode_next : ($urandom % 4) == 0)) begin
       collide_due  = 1'b1;
       collide_line = waiting[0];
     end
