@@ -54,25 +54,26 @@ module sf_sched_rank
     output logic [MaxRanks-1:0]               self_refresh_o
 );
 
-  typedef enum logic [2:0] {
-    TGT_NONE  = 3'd0,
-    TGT_REF   = 3'd1,
-    TGT_RFM   = 3'd2,
-    TGT_SR    = 3'd3,
-    TGT_CLOSE = 3'd4
-  } target_e;
-
-  // One piece of rank work and the banks it covers
-  typedef struct packed {
-    logic                 valid;
-    target_e              target;
-    logic                 same_bank;
-    logic [BankWidth-1:0] bank;
-  } work_t;
-
+  // Work items of a rank, most urgent first. The RFM and REF items are urgent, or when no item is
+  // forced they hold the one RFM or refresh that is due.
   localparam int unsigned NumWork = 4;
+  localparam int unsigned WorkRfm = 0;
+  localparam int unsigned WorkRef = 1;
+  localparam int unsigned WorkSr = 2;
+  localparam int unsigned WorkClose = 3;
+
+  // The two refresh items, which may cover one bank index
+  localparam int unsigned NumRefWork = 2;
 
   localparam int unsigned IdleWidth = 12;
+
+  // Command of one work item as the pick sees it
+  typedef struct packed {
+    row_op_e              op;
+    logic [BankWidth-1:0] bank;
+  } item_cmd_t;
+
+  typedef logic [NumWork-1:0][$bits(item_cmd_t)-1:0] item_cmd_bits_t;
 
   logic [MaxRanks-1:0]                in_pd_q;
   logic [MaxRanks-1:0]                in_sr_q;
@@ -81,157 +82,216 @@ module sf_sched_rank
 
   assign num_ranks = 3'd1 << (32'(pop_cfg_i.two_dimms) + 32'(pop_cfg_i.two_ranks));
 
-  phy_row_t    [MaxRanks-1:0]               cmd_d;
-  phy_row_t    [MaxRanks-1:0]               power_d;
-  phy_row_t                                 power_cmd_d;
-  rank_level_e [MaxRanks-1:0]               level_d;
-  logic        [MaxRanks-1:0]               blk_act_rank_d;
-  logic        [MaxRanks-1:0][MaxBanks-1:0] blk_act_sb_d;
-  logic        [MaxRanks-1:0]               blk_cas_rank_d;
-  logic        [MaxRanks-1:0][MaxBanks-1:0] blk_cas_sb_d;
+  phy_row_t    [MaxRanks-1:0]                      cmd_d;
+  logic        [MaxRanks-1:0][$bits(row_op_e)-1:0] power_op;
+  logic        [MaxRanks-1:0]                      power_valid;
+  phy_row_t                                        power_cmd_d;
+  rank_level_e [MaxRanks-1:0]                      level_d;
+  logic        [MaxRanks-1:0]                      blk_rank_d;
+  logic        [MaxRanks-1:0][       MaxBanks-1:0] blk_sb_d;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    for (int unsigned r = 0; r < MaxRanks; r++) begin
-      refresh_req_t               req;
-      work_t        [NumWork-1:0] work;
-      work_t                      rfm_item;
-      work_t                      ref_item;
-      logic                       forced;
-      rank_level_e                level;
-      logic                       busy;
-      logic                       wake;
-      logic                       present;
-      logic                       sr_want;
-      logic                       taken;
-      logic                       pending;
+  // Every item's readiness is decided at once from the bank summaries, and the rank command goes
+  // to the first item that has one ready, so the close of a later item is not held up while an
+  // earlier one waits for its timing
+  for (genvar r = 0; r < MaxRanks; r++) begin : g_rank
+    // The hot-row ACT blocks of the demand go to the banks, not here
+    /* verilator lint_off UNUSEDSIGNAL */
+    refresh_req_t                                 req;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                                         present;
+    logic                                         busy;
+    logic                                         sr_want;
+    logic                                         wake;
+    logic                                         forced;
+    rank_level_e                                  level;
+    logic         [   NumWork-1:0]                valid;
+    logic         [NumRefWork-1:0]                same_bank;
+    logic         [NumRefWork-1:0][BankWidth-1:0] bank;
+    logic         [NumRefWork-1:0]                bank_closed;
+    logic         [NumRefWork-1:0]                bank_ready;
+    logic                                         refresh_ok;
+    logic                                         all_bank_ready;
+    logic         [   NumWork-1:0]                ready;
+    item_cmd_t    [   NumWork-1:0]                item_cmd;
+    logic         [   NumWork-1:0]                hit;
+    logic         [   NumWork-1:0]                hit_below;
+    logic         [   NumWork-1:0]                first;
+    item_cmd_t                                    first_cmd;
+    logic                                         enter_sr;
+    logic                                         cmd_ready;
+    logic                                         awake;
+    logic                                         do_work;
+    logic                                         idle_pd;
+    logic                                         idle_pre;
 
-      req = refresh_req_i[r];
-      busy = rank_busy_i[r];
-      present = r < 32'(num_ranks);
-      // Entries wait for ENABLE. Exits do not, so a rank can still drain after ENABLE is cleared.
-      sr_want = enable_i && sched_cfg_i.sr_req[r];
-      wake    = busy || req.ref_due || req.ref_urgent || req.rfm_due || req.rfm_urgent
-             || sr_want || (quiesce_i && !all_closed_i[r]);
+    assign req = refresh_req_i[r];
+    assign present = r < 32'(num_ranks);
+    assign busy = rank_busy_i[r];
+    // Entries wait for ENABLE. Exits do not, so a rank can still drain after ENABLE is cleared.
+    assign sr_want = enable_i && sched_cfg_i.sr_req[r];
+    assign wake    = busy || req.ref_due || req.ref_urgent || req.rfm_due || req.rfm_urgent
+                  || sr_want || (quiesce_i && !all_closed_i[r]);
 
+    // Forced work, and otherwise one refresh or RFM that is due
+    assign forced = req.rfm_urgent || req.ref_urgent || sr_want || quiesce_i;
+    assign valid[WorkRfm] = req.rfm_urgent || (!forced && req.rfm_due);
+    assign valid[WorkRef] = req.ref_urgent
+                         || (!forced && !req.rfm_due && (req.ref_due || (req.ref_pullin && !busy)));
+    assign valid[WorkSr] = sr_want;
+    assign valid[WorkClose] = quiesce_i;
+    assign level = forced ? RANK_FORCED : (req.rfm_due || req.ref_due) ? RANK_NORMAL : RANK_LOW;
+
+    assign same_bank[WorkRfm] = req.rfm_same_bank;
+    assign bank[WorkRfm] = req.rfm_bank;
+    assign same_bank[WorkRef] = req.ref_same_bank;
+    assign bank[WorkRef] = req.ref_bank;
+
+    // Readiness of each item. An item that is only due closes banks only while the rank has no
+    // other work.
+    assign refresh_ok = any_ok_i[r] && ref_ok_i[r];
+    assign all_bank_ready = all_closed_i[r] ? all_act_ok_i[r] && refresh_ok
+                                            : (forced || !busy) && preab_ok_i[r];
+    for (genvar w = 0; w < NumRefWork; w++) begin : g_ref_work
+      assign bank_closed[w] = sb_closed_i[r][bank[w]];
+      assign bank_ready[w] = bank_closed[w] ? sb_act_ok_i[r][bank[w]] && refresh_ok
+                                            : (forced || !busy) && sb_pre_ok_i[r][bank[w]];
+      assign ready[w] = same_bank[w] ? bank_ready[w] : all_bank_ready;
+      always_comb begin
+        item_cmd[w].bank = same_bank[w] ? bank[w] : '0;
+        if (same_bank[w] && bank_closed[w]) begin
+          item_cmd[w].op = (w == WorkRfm) ? ROW_RFMSB : ROW_REFSB;
+        end else if (same_bank[w]) begin
+          item_cmd[w].op = ROW_PRESB;
+        end else if (all_closed_i[r]) begin
+          item_cmd[w].op = (w == WorkRfm) ? ROW_RFMAB : ROW_REFAB;
+        end else begin
+          item_cmd[w].op = ROW_PREAB;
+        end
+      end
+    end
+    // Self-refresh entry is a power-state command, and a quiesce only closes the banks
+    assign ready[WorkSr] = all_bank_ready;
+    assign item_cmd[WorkSr] = '{op: all_closed_i[r] ? ROW_NOP : ROW_PREAB, bank: '0};
+    assign ready[WorkClose] = !all_closed_i[r] && preab_ok_i[r];
+    assign item_cmd[WorkClose] = '{op: ROW_PREAB, bank: '0};
+
+    assign hit = valid & ready;
+
+    sf_smear #(
+        .N(NumWork)
+    ) u_hit_below (
+        .in_i   (hit),
+        .below_o(hit_below)
+    );
+
+    assign first = hit & ~hit_below;
+
+    sf_onehot_select #(
+        .N    (NumWork),
+        .Width($bits(item_cmd_t))
+    ) u_first_cmd (
+        .onehot_i(first),
+        .data_i  (item_cmd_bits_t'(item_cmd)),
+        .data_o  (first_cmd)
+    );
+
+    // The self-refresh item has a rank command only while it closes the banks
+    assign enter_sr = first[WorkSr] && all_closed_i[r];
+    assign cmd_ready = hit[WorkRfm] || hit[WorkRef] || (hit[WorkSr] && !all_closed_i[r])
+                    || hit[WorkClose];
+
+    // Nothing is sent to a rank that is not populated. A rank in power-down or self-refresh only
+    // exits, and an awake rank with no work enters precharge power-down after its idle time, so
+    // a retry never has to close a rank that is asleep.
+    assign awake = present && !in_sr_q[r] && !in_pd_q[r];
+    assign do_work = awake && |valid;
+    assign idle_pd  = awake && !(|valid) && enable_i && sched_cfg_i.pd_idle != '0
+                   && idle_q[r] >= sched_cfg_i.pd_idle && !busy && any_ok_i[r];
+    assign idle_pre = idle_pd && !all_closed_i[r] && preab_ok_i[r];
+
+    always_comb begin
       cmd_d[r] = '0;
-      cmd_d[r].op = ROW_NOP;
       cmd_d[r].rank = RankWidth'(r);
-      power_d[r] = cmd_d[r];
       level_d[r] = RANK_NONE;
-      blk_act_rank_d[r] = 1'b0;
-      blk_act_sb_d[r] = '0;
-      blk_cas_rank_d[r] = 1'b0;
-      blk_cas_sb_d[r] = '0;
-      taken = 1'b0;
-
-      // Forced work, most urgent first
-      rfm_item = '{valid: 1'b1, target: TGT_RFM, same_bank: req.rfm_same_bank, bank: req.rfm_bank};
-      ref_item = '{valid: 1'b1, target: TGT_REF, same_bank: req.ref_same_bank, bank: req.ref_bank};
-      work[0] = rfm_item;
-      work[0].valid = req.rfm_urgent;
-      work[1] = ref_item;
-      work[1].valid = req.ref_urgent;
-      work[2] = '{valid: sr_want, target: TGT_SR, same_bank: 1'b0, bank: '0};
-      work[3] = '{valid: quiesce_i, target: TGT_CLOSE, same_bank: 1'b0, bank: '0};
-      forced = work[0].valid || work[1].valid || work[2].valid || work[3].valid;
-      level = forced ? RANK_FORCED : RANK_NONE;
-
-      // Otherwise one refresh or RFM that is due
-      if (!forced) begin
-        if (req.rfm_due) begin
-          work[0] = rfm_item;
-          level   = RANK_NORMAL;
-        end else if (req.ref_due || (req.ref_pullin && !busy)) begin
-          work[0] = ref_item;
-          level   = req.ref_due ? RANK_NORMAL : RANK_LOW;
-        end
-      end
-
-      pending = 1'b0;
-      for (int unsigned w = 0; w < NumWork; w++) pending |= work[w].valid;
-
-      // Every forced item blocks the banks it covers, also while the rank is asleep, so the
-      // blocks are in place in the cycle the rank wakes
-      for (int unsigned w = 0; w < NumWork; w++) begin
-        if (present && forced && work[w].valid) begin
-          if (work[w].same_bank) begin
-            blk_act_sb_d[r][work[w].bank] = 1'b1;
-            blk_cas_sb_d[r][work[w].bank] = 1'b1;
-          end else begin
-            blk_act_rank_d[r] = 1'b1;
-            blk_cas_rank_d[r] = 1'b1;
-          end
-        end
-      end
-
-      if (!present) begin
-        // Nothing is sent to a rank that is not populated
-      end else if (in_sr_q[r]) begin
-        if (!sched_cfg_i.sr_req[r] && exit_ok_i[r] && any_ok_i[r]) begin
-          power_d[r].op = ROW_SRX;
-        end
-      end else if (in_pd_q[r]) begin
-        if (wake && exit_ok_i[r] && any_ok_i[r]) begin
-          power_d[r].op = ROW_PDX;
-        end
-      end else if (pending) begin
-        // The rank command goes to the first item that has one this cycle, so the close of a
-        // later item is not held up while an earlier one waits for its timing
-        for (int unsigned w = 0; w < NumWork; w++) begin
-          if (work[w].valid && !taken && work[w].same_bank) begin
-            if (sb_closed_i[r][work[w].bank]) begin
-              if (sb_act_ok_i[r][work[w].bank] && any_ok_i[r] && ref_ok_i[r]) begin
-                cmd_d[r].op   = (work[w].target == TGT_RFM) ? ROW_RFMSB : ROW_REFSB;
-                cmd_d[r].bank = work[w].bank;
-                taken         = 1'b1;
-              end
-            end else if ((forced || !busy) && sb_pre_ok_i[r][work[w].bank]) begin
-              cmd_d[r].op   = ROW_PRESB;
-              cmd_d[r].bank = work[w].bank;
-              taken         = 1'b1;
-            end
-          end else if (work[w].valid && !taken) begin
-            if (all_closed_i[r]) begin
-              if (all_act_ok_i[r] && any_ok_i[r] && ref_ok_i[r]) begin
-                if (work[w].target == TGT_SR) begin
-                  power_d[r].op = ROW_SRE;
-                  taken         = 1'b1;
-                end else if (work[w].target != TGT_CLOSE) begin
-                  cmd_d[r].op = (work[w].target == TGT_RFM) ? ROW_RFMAB : ROW_REFAB;
-                  taken       = 1'b1;
-                end
-              end
-            end else if ((forced || !busy) && preab_ok_i[r]) begin
-              cmd_d[r].op = ROW_PREAB;
-              taken       = 1'b1;
-            end
-          end
-        end
-        if (cmd_d[r].op != ROW_NOP) begin
+      if (do_work) begin
+        cmd_d[r].op   = first_cmd.op;
+        cmd_d[r].bank = first_cmd.bank;
+        if (cmd_ready) begin
           level_d[r] = level;
         end
-      end else if (enable_i && sched_cfg_i.pd_idle != '0 && idle_q[r] >= sched_cfg_i.pd_idle && !busy
-                   && any_ok_i[r]) begin
-        // Precharge power-down, so a retry never has to close a rank that is asleep
-        if (all_closed_i[r]) begin
-          power_d[r].op = ROW_PDE;
-        end else if (preab_ok_i[r]) begin
-          cmd_d[r].op = ROW_PREAB;
-          level_d[r]  = RANK_LOW;
-        end
+      end else if (idle_pre) begin
+        cmd_d[r].op = ROW_PREAB;
+        level_d[r]  = RANK_LOW;
       end
     end
 
-    // First rank with a power-state command
-    power_cmd_d = power_d[0];
-    for (int r = MaxRanks - 1; r >= 0; r--) begin
-      if (power_d[r].op != ROW_NOP) begin
-        power_cmd_d = power_d[r];
+    always_comb begin
+      power_valid[r] = 1'b1;
+      if (present && in_sr_q[r] && !sched_cfg_i.sr_req[r] && exit_ok_i[r] && any_ok_i[r]) begin
+        power_op[r] = ROW_SRX;
+      end else if (present && !in_sr_q[r] && in_pd_q[r] && wake && exit_ok_i[r] && any_ok_i[r])
+      begin
+        power_op[r] = ROW_PDX;
+      end else if (do_work && enter_sr) begin
+        power_op[r] = ROW_SRE;
+      end else if (idle_pd && all_closed_i[r]) begin
+        power_op[r] = ROW_PDE;
+      end else begin
+        power_op[r]    = ROW_NOP;
+        power_valid[r] = 1'b0;
       end
     end
+
+    // Every forced item blocks the banks it covers, also while the rank is asleep, so the
+    // blocks are in place in the cycle the rank wakes
+    assign blk_rank_d[r] = present && ((req.rfm_urgent && !req.rfm_same_bank)
+                                    || (req.ref_urgent && !req.ref_same_bank) || sr_want
+                                    || quiesce_i);
+    for (genvar k = 0; k < MaxBanks; k++) begin : g_bank
+      localparam logic [BankWidth-1:0] Bank = BankWidth'(k);
+      assign blk_sb_d[r][k] = present
+          && ((req.rfm_urgent && req.rfm_same_bank && req.rfm_bank == Bank)
+              || (req.ref_urgent && req.ref_same_bank && req.ref_bank == Bank));
+    end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // First rank with a power-state command
+  logic [MaxRanks-1:0] power_below;
+  logic [MaxRanks-1:0] power_first;
+  logic [RankWidth-1:0] power_rank;
+  logic [$bits(row_op_e)-1:0] power_first_op;
+
+  sf_smear #(
+      .N(MaxRanks)
+  ) u_power_below (
+      .in_i   (power_valid),
+      .below_o(power_below)
+  );
+
+  assign power_first = power_valid & ~power_below;
+
+  sf_onehot_enc #(
+      .N       (MaxRanks),
+      .IdxWidth(RankWidth)
+  ) u_power_rank (
+      .onehot_i(power_first),
+      .idx_o   (power_rank)
+  );
+
+  sf_onehot_select #(
+      .N    (MaxRanks),
+      .Width($bits(row_op_e))
+  ) u_power_op (
+      .onehot_i(power_first),
+      .data_i  (power_op),
+      .data_o  (power_first_op)
+  );
+
+  always_comb begin
+    power_cmd_d      = '0;
+    power_cmd_d.op   = row_op_e'(power_first_op);
+    power_cmd_d.rank = power_rank;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,10 +308,10 @@ module sf_sched_rank
       rank_cmd_o     <= cmd_d;
       power_cmd_o    <= power_cmd_d;
       rank_level_o   <= level_d;
-      blk_act_rank_o <= blk_act_rank_d;
-      blk_act_sb_o   <= blk_act_sb_d;
-      blk_cas_rank_o <= blk_cas_rank_d;
-      blk_cas_sb_o   <= blk_cas_sb_d;
+      blk_act_rank_o <= blk_rank_d;
+      blk_act_sb_o   <= blk_sb_d;
+      blk_cas_rank_o <= blk_rank_d;
+      blk_cas_sb_o   <= blk_sb_d;
     end
   end
 
