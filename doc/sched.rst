@@ -475,7 +475,10 @@ and each cycle the rank command goes to the first item that has a command
 ready. For example, with same-bank refresh an urgent RFMsb of bank index 2
 that waits for RP does not let ACTs reach bank index 0 of an urgent REFsb, and
 the PREsb of index 0 can go out in the meantime. When nothing is forced, the
-rank serves at most one REF or RFM that is due, or a pull-in.
+rank serves at most one REF or RFM that is due, or a pull-in, in the RFM or
+REF item. Every item's readiness is decided at once from the bank summaries,
+and a find-first over the four items takes the rank command with its priority
+level, or the self-refresh entry.
 
 * An urgent REF or RFM blocks ACTs and column commands to the banks it covers,
   sends PREab (or PREsb for the bank index) as soon as RAS, RTP, WR and PPD
