@@ -282,7 +282,7 @@ sf_sched_maint    same           ``Depth`` 8 (128), ``RdDepth`` 4 (32),         
                                  ``WrDepth`` 4 (32)
 sf_sched_mode     same           ``WriteDepth`` 8 (64), ``MaintWriteDepth`` 4   810
                                  (32), ``StepDepth`` 8 (128)
-sf_sched_ctrl     same           rank and power control, full                   1,503
+sf_sched_ctrl     same           rank and power control, full                   1,367
 ================= ============== ============================================== ===========
 
 The product's values are in parentheses. The cell counts are those of the
@@ -573,7 +573,7 @@ sf_host_rd_out    43,158 0      5,759 49.1 0     0   496.0  0         34.2  686.
 sf_host_rd_group  22,046 32     2,479 33.5 0     0   63.0   0         33.5  449.3  0      19.6  42    13.1
 sf_align          43,265 50     5,695 49.8 0     0   520.6  0         20.7  662.8  0      10.5  99    15.7
 sf_sched_mode     926    0      105   50.7 0     0   427.2  0         35.6  656.0  0      27.4  8     1.8
-sf_sched_ctrl     1,893  0      202   52.9 0     0   562.1  0         18.2  716.3  0      20.7  4     1.6
+sf_sched_ctrl     1,772  0      192   53.4 0     0   568.5  0         20.5  719.1  0      21.0  4     1.4
 sf_sched_bank     27,876 0      3,151 47.0 0     0   127.6  0         26.0  471.2  0      18.9  88    7.8
 sf_sched_enq      21,079 0      1,965 49.9 0     0   -7.7   -7.7      24.2  394.3  0      23.6  45    5.8
 sf_sched_queue    40,880 0      4,459 46.4 0     0   173.6  0         48.6  535.7  0      24.4  99    12.3

@@ -132,7 +132,7 @@ corners. Pieces routed in more than one run give the figures of the last.
 | sf_host_rd_group | return buffer of one group, macros in one array with cell sites between them | 22,046 | 2,479 | +63.0 / +449.3 | +33.5 / +19.6 | 199-269 / 122-173 | 42 min, 13.1 GB | every control output known | passed |
 | sf_align | `RecordDepth` 16, macros in one array with cell sites between them | 43,265 | 5,695 | +520.6 / +662.8 | +20.7 / +10.5 | 259-354 / 148-218 | 99 min, 15.7 GB | every control output known | passed, block at `AlignRecordDepth` 16 |
 | sf_sched_mode | `WriteDepth` 8, `MaintWriteDepth` 4, `StepDepth` 8 | 926 | 105 | +427.2 / +656.0 | +35.6 / +27.4 | 77-86 / 39-44 | 8 min, 1.8 GB | every control output known | passed, block at the scheduler's layout depths |
-| sf_sched_ctrl | full | 1,893 | 202 | +562.1 / +716.3 | +18.2 / +20.7 | 110-126 / 52-60 | 4 min on 2 cores, 1.6 GB | every control output known | passed, block at the scheduler's layout depths |
+| sf_sched_ctrl | full | 1,772 | 192 | +568.5 / +719.1 | +20.5 / +21.0 | 110-126 / 52-60 | 4 min on 2 cores, 1.4 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_bank | bank state of rank 0, `Ranks` 1 | 27,876 | 3,151 | +127.6 / +471.2 | +26.0 / +18.9 | 151-188 / 87-109 | 88 min with 32 paused for memory, 7.8 GB | every control output known | passed, block at the scheduler's layout depths with one rank |
 | sf_sched_enq | `ReadDepth` 16, `WriteDepth` 8, setup repaired to a margin of 50 ps | 21,079 | 1,965 | **-7.7** / +394.3 | +24.2 / +23.6 | 107-144 / 62-92 | 45 min from its global route, 5.8 GB | every control output known | passed, block at the scheduler's layout depths |
 | sf_sched_maint | `Depth` 8, `RdDepth` 4, `WrDepth` 4, macros in one array at 30% utilization, hold-buffer budget of 40% | 17,414 | 1,775 | +175.9 / +517.5 | +35.9 / +15.6 | 188-254 / 115-168 | 20 min from its global route on 6 cores (its fourth run, resumed after the out-of-memory killer stopped it), 11.3 GB | every control output known | passed, block at the scheduler's layout depths |
