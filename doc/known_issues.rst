@@ -163,7 +163,7 @@ Not yet verified or measured
        reaches it.
    * - Setup timing before placement
      - ``make synth`` misses 400 MHz at the slow corner inside the
-       scheduler, by 396.2 ps before placement, with 2,613 failing
+       scheduler, by 342.1 ps before placement, with 2,554 failing
        endpoints in each of its two instances. The linked block with the
        schedulers as timing models meets it with +63.5 ps. The scheduler is
        flattened after mapping, so the failing path has no names in the
@@ -174,7 +174,7 @@ Not yet verified or measured
        that feed it. The two-level pick is also 693,212 cells at full size
        against 251,830 for one level, because each of its 128 level-1 group
        searches spans every entry of its side, and the scheduler grew to
-       2,015,647 cells. Both are to be fixed in the RTL.
+       2,015,153 cells. Both are to be fixed in the RTL.
    * - Setup timing with wires
      - Timing with placed cells and routed wires is known only for the
        units that have been laid out (see Place and route). Stage 2 of the

@@ -72,8 +72,9 @@ path is exact. We estimate that this needs about 18 GB and have not run it.
 Results
 =======
 
-The figures come from one ``make synth`` run (56.2 minutes of wall time and
-8.7 GB at its peak on a shared eight-core machine) of the tree with the
+The figures come from one ``make synth`` run (57.2 minutes of wall time and
+8.3 GB at its peak on an eight-core machine, beside a ``.ci/run`` on six of
+its cores) of the tree with the
 repairs of the rebuild join, the urgent blocks, the quiesce, the channel
 charge and the address key, the pick in two levels and the scheduler ranked
 by source.
@@ -86,7 +87,7 @@ the path group of the paths that end in it.
 Unit         Inst Cells     Logic (um2) Macros Own WNS   Own TNS       Block WNS  Block
                                                 (ps)      (ps)          (ps)       failing
 ============ ==== ========= =========== ====== ========= ============= ========== =========
-sf_sched     2    2,015,647 223,987     32     -396      -499,791      met        0
+sf_sched     2    2,015,153 223,935     32     -342      -441,737      met        0
 sf_host      1    969,881   120,748     128    783       0             met        0
 sf_ecc       2    193,442   25,186      0      996       0             met        0
 sf_ras       1    191,810   23,271      0      614       0             met        0
@@ -99,14 +100,12 @@ sf_csr       1    10,523    1,328       1      1,261     0             met      
 sf_top glue  1    503       62          0                              met        0
 ============ ==== ========= =========== ====== ========= ============= ========== =========
 
-The block has 6,108,604 cells, 0.71 mm2 of logic and 305 macros with
+The block has 6,107,616 cells, 0.71 mm2 of logic and 305 macros with
 0.08 mm2. The linked run, with the schedulers as timing models, gives a
 worst slack of +63.5 ps and no failing endpoint, on the pick's stop input
 of the scheduler. With the scheduler's own paths added the worst slack is
--396.2 ps, with 2,613 failing endpoints in each scheduler, so the block
+-342.1 ps, with 2,554 failing endpoints in each scheduler, so the block
 misses 400 MHz at the slow corner before placement, inside the scheduler.
-The run of the tree before the five repairs gave the scheduler -345.2 ps
-with 2,556 failing endpoints, and the linked block +83.4 ps.
 The scheduler's netlist is flattened after mapping and its cells have no
 names, so the report does not say which submodule the worst path ends in.
 It starts at a register with a fanout of about 50, runs through a carry
@@ -143,7 +142,7 @@ sf_sched          Inst Cells     sf_host           Inst Cells
 ================= ==== ========= ================= ==== =========
 sf_sched_queue    2    884,384   sf_host_rd_table  4    400,919
 sf_sched_level1   2    327,936   sf_host_rd_out    4    158,072
-sf_smear          274  179,174   sf_fifo           8    79,220
+sf_smear          279  179,189   sf_fifo           8    79,220
 sf_ffs            136  139,662   sf_host_wr_port   4    67,940
 sf_sched_bank     1    105,584   sf_smear          70   34,750
 sf_sched_maint    1    55,973    sf_map            8    28,811
@@ -152,8 +151,8 @@ sf_sched_enq      1    21,132    sf_ffs            26   20,316
 sf_fifo           1    15,007    sf_host_rd_group  2    18,422
 sf_sched_hazard   1    10,004    sf_host_pick      18   6,276
 sf_sched_mode     1    2,646     sf_host_free      8    5,014
-sf_sched_rank     1    1,763     sf_onehot_enc     8    1,496
-others            8    2,547     others            9    980
+sf_sched_rank     1    1,259     sf_onehot_enc     8    1,496
+others            14   2,606     others            9    980
 ================= ==== ========= ================= ==== =========
 
 Two submodules are above 150,000 cells per instance:

@@ -102,7 +102,7 @@ to bits 11 and 12, followed by the row and rank bits, with no bank hashing.
 | RAA count per bank against `RAA.MMT` | never past it | reached it exactly, never past | `make test` (test_row_hammer) |
 | Rebuild progress against programmed share, saturated host traffic to 64 random columns of one random row in every bank | within 5%, data bus at least 80% busy while the walk runs | through the ports within 2% at every share: SHARE 13 with the bus 88.7% and 88.9% busy, SHARE 32 with 83.4% and 83.6%, SHARE 64 at 0.2494 and 0.2498 lines per cycle against 0.2500 with the bus 70.2% and 70.3% busy (0.2513 and 0.2497 with the bus 73.0% and 72.4% when hosts read and write half and half); the bus target is missed at SHARE 64 | `make test` (rebuild_unit, test_rebuild_share, test_rebuild_share_mix) |
 | Rebuild progress at SHARE 64 beside random reads of 2,048 lines across rows, and beside reads and writes half and half | within 5%, data bus at least 80% busy while the walk runs | the walk at 0.2491 to 0.2496 lines per cycle with host reads and 0.2451 to 0.2570 with the mix, against 0.2500, over seeds 1 to 4; the bus **68.8% to 74.0%** busy with host reads and **65.1% to 68.2%** with the mix; missed | `make test` (test_rebuild_share_random) |
-| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | **-396.2 ps** inside the scheduler, with 2,613 failing endpoints in each of its two instances and the scheduler at 2,015,647 cells with the pick in two levels; missed; the linked block with the schedulers as timing models at +63.5 ps with no failing endpoint; 6,108,604 cells in the block | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before placement | no negative slack | **-342.1 ps** inside the scheduler, with 2,554 failing endpoints in each of its two instances and the scheduler at 2,015,153 cells with the pick in two levels; missed; the linked block with the schedulers as timing models at +63.5 ps with no failing endpoint; 6,107,616 cells in the block | `make synth` |
 | Routed, DRC clean, setup and hold slack at both corners | no violation | twenty-five pieces routed clean, all with the current config and each passing test_smoke with its routed netlist, and twenty-three of them met setup and hold at both corners; sf_sched_enq misses setup by 7.7 ps on one path and sf_sched_pick (one-level pick) by 625.9 ps on port-to-port paths; stage 2 in one level at full size missed by 832.9 ps on placement parasitics, so the pick now runs in two levels, which are not yet laid out; sf_issue is not routed, because its detailed routing needs more than 22 GB (see the Known issues); sf_sched_maint routed in its fourth run, and sf_raim is laid out as the first of its four codeword slices (see the layout table below). The four pieces that hold the repairs of the rebuild join, the urgent blocks, the quiesce and the address key (sf_rebuild, sf_sched_ctrl, sf_ecc_dec and sf_ecc_encoders) were laid out again on the repaired RTL, each clean, meeting setup and hold at both corners and passing the reset check and test_smoke; the repair of the channel charge is in sf_ras's logic outside its pieces, which no piece holds | `make pnr` |
 
 Layout of the units and pieces, each run alone from one config and SDC by
