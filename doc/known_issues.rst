@@ -79,7 +79,9 @@ Not working as specified
        and 1,200 s) and the two of test_pick_rank_switch (544 s). The test
        lists and limits are unchanged, and no attempt at a shorter run has
        been made yet. The six-core run took 47.7 minutes beside the two-core
-       run, against 30 minutes on eight idle cores, which were not measured.
+       run, and the last six-core run, of the current tree beside
+       ``make synth``, 31.4 minutes and 175 minutes of CPU time, against 30
+       minutes on eight idle cores, which were not measured.
 
 Limits of the design
 ====================

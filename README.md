@@ -162,7 +162,7 @@ and at most 3.4 GB.
 |---|---|
 | `make lint` | clean under Verilator `-Wall` and slang |
 | `make elab` | pass |
-| `make test` | from the last `.ci/run` (2,861 s on six cores of a shared eight-core machine): every unit bench passes (158 runs); 168 of 176 top-level runs pass, and the 8 that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_rebuild_share_random seeds 1 to 4 and test_rb2_full_rate_rebuild_far on data-bus use beside a rebuild, test_row_hammer seed 6) |
+| `make test` | from the last `.ci/run` (1,884 s on six cores of an eight-core machine, beside `make synth`): every unit bench passes (158 runs); 168 of 176 top-level runs pass, and the 8 that fail are listed known issues (test_rebuild_share, test_rebuild_share_mix, test_rebuild_share_random seeds 1 to 4 and test_rb2_full_rate_rebuild_far on data-bus use beside a rebuild, test_row_hammer seed 6) |
 | `make mutants` | same run: 43 rows, 39 killed, rows 23 and 36 proved equivalent by eqy, rows 8 and 14 survive under their two waivers |
 | coverage (in `make ci`) | same run: 98.6% of lines and 97.9% of branches over the whole RTL, and by unit only the common library's lines are under 90% (77.8%); 122 of 123 cover points, ColFreshHitDropped (a listed known issue) missed |
 | `make model` | replay_msgs (851,868 states) and issue_pipe (4,147 states) pass, 64 s in all |
@@ -217,20 +217,21 @@ all six stages. A stage that cannot run counts as failed. Build output goes to
 |---|---|---|---|
 | eight idle cores: `HOME=$(mktemp -d) .ci/run` | at most 30 minutes | 11.1 minutes (665 s) on an earlier tree, not measured since | 74 minutes |
 | two cores: `HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 .ci/run` | at most 80 minutes | **129.5 minutes (7767 s)**, missed, and past the hard limit of 120 minutes | 259 minutes |
-| six cores of eight, beside the two-core run: `HOME=$(mktemp -d) JOBS=6 taskset -c 2-7 .ci/run` | at most 30 minutes on eight idle cores | 47.7 minutes (2861 s) | 255 minutes |
+| six cores of eight, beside `make synth`: `HOME=$(mktemp -d) JOBS=6 taskset -c 2-7 .ci/run` | at most 30 minutes on eight idle cores | 31.4 minutes (1884 s) | 175 minutes |
 
-The two-core and six-core runs were made side by side on one eight-core
-machine, the six-core run on this tree and the two-core run on the tree one
-commit of the scheduler bench earlier (without collide_drain_24). Both passed
-every check, 381 and 380: lint, elab, 9 formal checks with the four decoder
-checks as listed known issues, 176 top-level runs with the 8 listed known
-failures, every bench run, coverage and the 43 planted-fault rows. A whole
-run now takes about 255 minutes of CPU time, twice the 124 of the earlier
-two-core measurement: the top-level suite takes 121 of them, the planted
-faults 65, the unit benches 43 and the formal stage 19, of which 16 go to
-the four decoder checks that run to their CPU limit. On two cores the
-top-level suite alone ran for 129 minutes, so the two-core target is missed
-(see the known issues). The eight-core time is from an earlier tree with
+The six-core run is of this tree. The two-core run is of the tree before
+the rank controller's parallel choice of its command, one commit of the
+scheduler bench earlier still (without collide_drain_24), and was made side
+by side with a six-core run of that tree, which took 47.7 minutes and 255
+minutes of CPU time. The runs passed every check, 381 and 380: lint, elab, 9
+formal checks with the four decoder checks as listed known issues, 176
+top-level runs with the 8 listed known failures, every bench run, coverage
+and the 43 planted-fault rows. Of the 175 minutes of CPU time of the run in
+the table, the top-level suite took 70, the planted faults 44, the unit
+benches 37 and the formal stage 18, of which 16 go to the four decoder checks
+that run to their CPU limit; beside the two-core run the same stages took
+121, 65, 43 and 19. On two cores the top-level suite alone ran for 129
+minutes, so the two-core target is missed (see the known issues). The eight-core time is from an earlier tree with
 321 checks and has not been measured again on idle cores.
 
 `make test-long` and `make beyond-design` are not part of CI and are run by
