@@ -68,20 +68,22 @@ Not working as specified
        apart from step slots, and how much of the drop is the stream and
        how much the scheduler has not been separated.
    * - CI time on two cores
-     - ``.ci/run`` on two cores took 129.5 minutes and passed every check,
-       which misses the target of 80 minutes and passes the hard limit of
-       120. A whole run takes about 255 minutes of CPU time: 121 in the
-       top-level suite, 65 in the planted faults, 43 in the unit benches and
-       19 in the formal stage, of which 16 go to the four decoder checks
-       that run to their CPU limit. The longest top-level runs are
+     - ``.ci/run`` on two cores, on the tree before the rank controller's
+       parallel choice of its command, took 129.5 minutes and passed every
+       check, which misses the target of 80 minutes and passes the hard
+       limit of 120. On that tree a whole run took about 255 minutes of CPU
+       time: 121 in the top-level suite, 65 in the planted faults, 43 in the
+       unit benches and 19 in the formal stage, of which 16 go to the four
+       decoder checks that run to their CPU limit. The longest top-level
+       runs were
        test_pick_hit_behind_miss (637 s on a loaded machine), the four seeds
        of test_pick_urgent_hits and of test_urgent_bank_block (about 1,000 s
        and 1,200 s) and the two of test_pick_rank_switch (544 s). The test
        lists and limits are unchanged, and no attempt at a shorter run has
        been made yet. The six-core run took 47.7 minutes beside the two-core
-       run, and the last six-core run, of the current tree beside
-       ``make synth``, 31.4 minutes and 175 minutes of CPU time, against 30
-       minutes on eight idle cores, which were not measured.
+       run. The last six-core run, of the current tree beside ``make synth``,
+       took 31.4 minutes and 175 minutes of CPU time, against 30 minutes on
+       eight idle cores, which were not measured.
 
 Limits of the design
 ====================
